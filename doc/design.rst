@@ -1,0 +1,233 @@
+Alterf-CPR design
+=================
+
+Alterf-CPR recovers carrier frequency and phase for one digital subcarrier of a dual-polarization coherent
+receiver. Each cycle it takes a beat of 48 X and 48 Y symbols, removes the frequency offset, estimates the
+laser phase once for both polarizations with the finite-lag Wiener filter of Taylor, "Phase Estimation Methods
+for Optical Coherent Detection Using Digital Signal Processing" (J. Lightwave Technol., 2009), resolves the
+fourfold ambiguity and any cycle slip at pilots, and hands the derotated symbols and their decisions to the
+demapper a fixed 38 cycles later. We cite the paper below by section and equation.
+
+::
+
+   in beat -> ingress -> freq -> modrem -> wiener -> unwrap -> derot -> out beat
+                |          |                           ^          ^
+                |          +--- symbol delay line -----+----------+
+                +--- pilot slots, masks and apply tags travel with the beat --->
+   APB4 -> regs (shadow settings, APPLY) -> every unit
+
+Units
+-----
+
+=============== ============ ===================================================================== =======
+Unit            Instance     Job                                                                   Cycles
+=============== ============ ===================================================================== =======
+Ingress         cpr_ingress  input register, handshake, near tag, pilot counter and slots, tags    1
+Frequency       cpr_freq     phase accumulator, ramp table, sine and cosine, complex multiply      3
+Mod. removal    cpr_modrem   fourth power, joint X plus Y term U                                   3
+Wiener filter   cpr_wiener   forward and backward scans, the beat loop, look-ahead window          16
+Unwrap          cpr_unwrap   arg by CORDIC, cycle count, phase estimate, pilot judgement           11
+Derotation      cpr_derot    sine and cosine, complex multiply, quadrants, slicer, output buffer   4
+Registers       cpr_regs     APB4 slave, shadow settings, APPLY                                    off path
+=============== ============ ===================================================================== =======
+
+The pipeline advances as a whole under one enable. The stall register is replicated once per unit and once
+for the symbol delay line, so that no enable net fans out across the whole engine. Each unit carries the beat
+sideband (``info_t``) through its own stages and keeps its own copy of the settings it uses, loading it when
+a tagged beat reaches it. The symbol delay line carries the frequency-derotated symbols beside the estimator,
+with one tap for the pilot judgement in unwrap and one for the final derotation.
+
+Arithmetic
+----------
+
+This section is the bit-true definition of the engine. The reference model implements it in integers, and the
+RTL must agree with it bit for bit. ``rnd(v, s)`` is ``(v + 2^(s-1)) >> s`` for s > 0 and v for s = 0, where
+``>>`` is an arithmetic shift (floor). ``sat(v, w)`` clips v to the signed w-bit range. ``mulr(a, b)`` is
+``rnd(a * b, 18)`` for a signed a and an 18-bit unsigned coefficient b. Symbol n is lane k of beat m with
+n = 48 m + k. Every recursion advances only on accepted beats.
+
+Sine and cosine
+~~~~~~~~~~~~~~~
+
+One table serves the frequency derotator, the pilot judgement and the final derotation. For a 10-bit turn
+index i, with quadrant a = i[9:8], offset r = i[7:0] and T[r] = floor(2047 cos(2 pi r / 1024) + 0.5) for r = 0
+to 256:
+
+===== ============= =============
+a     cos           sin
+===== ============= =============
+0     T[r]          T[256 - r]
+1     -T[256 - r]   T[r]
+2     -T[r]         -T[256 - r]
+3     T[256 - r]    -T[r]
+===== ============= =============
+
+``scripts/gen_cos_table.py`` writes T into ``rtl/cpr_cos_table.sv``.
+
+Frequency derotation
+~~~~~~~~~~~~~~~~~~~~
+
+The accumulator Φ is 24 bits of a turn, 0 after reset. Δ is the 22-bit signed setting, sign-extended to 24
+bits. Beat m uses the Δ in force for it and the Φ reached before it, lane k gets the phase p = (Φ + k Δ) mod
+2^24, and after the beat Φ advances by 48 Δ mod 2^24. With index i = (rnd(p, 14)) mod 1024 and (c, s) from
+the table, each input symbol x = (xr, xi) becomes
+
+::
+
+   x'r = rnd(xr c + xi s, 10)
+   x'i = rnd(xi c - xr s, 10)
+
+a 10-bit signed symbol in units of half an input LSB. Its magnitude never exceeds 362, so no saturation is
+needed.
+
+Modulation removal (QPSK)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each derotated symbol x' = (a, b), the square (a^2 - b^2, 2ab) is exact, and t = (rnd(a^2 - b^2, 6),
+rnd(2ab, 6)) is a 13-bit complex value. Its square (tr^2 - ti^2, 2 tr ti) is again exact. With v_X and v_Y
+those fourth powers of the X and the Y symbol of the same lane, the joint term is
+
+::
+
+   U = sat(rnd(-(v_X + v_Y), u_shift), 12)
+
+componentwise, with ``u_shift`` the ``EST.U_SHIFT`` setting. The minus sign makes a correctly derotated QPSK
+symbol give a positive real term, because the fourth power of a point at 45 degrees lies on the negative real
+axis.
+
+Wiener filter
+~~~~~~~~~~~~~
+
+The estimator is the finite-lag Wiener filter of Section IV, eq. (13), applied as a planar filter to U as in
+eq. (15). With pole β and lag D its transfer function is
+
+::
+
+   H(z) = (1 - β) / (1 - β z^-1) * [ (1 - β) sum_{k=0..D-1} β^k z^k + β^D z^D ]
+
+We use the equivalent two-sided form. With the causal sum F(n) = sum_{i>=0} β^i U(n-i) and the anticausal sum
+B(x) = sum_{j=0..E-x} β^j U(x+j) up to a horizon E at or beyond n + D + 1,
+
+::
+
+   S(n) = F(n) + B(n) - U(n) + β^(D+1) [ F(n+D) - B(n+D+1) ]
+
+and H(z) U(n) = g S(n) with g = (1 - β)/(1 + β). The terms of B past n + D cancel, so any horizon works, and
+the positive scale g is dropped because only the angle of S is used. For D = 0 this is (1 + β) F(n), the
+zero-lag filter.
+
+The look-ahead recasting of Section V appears in how F is computed. Within a beat a prefix scan gives P(k) =
+sum_{i=0..k} β^i U(48m + k - i) in stages whose weights are β^(2^s), which is the power-of-2 decomposition
+of that section. Only lane 47 has feedback, and it reaches back exactly one beat: F(48m + 47) = β^48 F(48m -
+1) + P(47). Every other lane is computed from the previous beat's lane 47 by incremental block processing,
+F(48m + k) = β^(k+1) F(48m - 1) + P(k). B is a suffix scan over the beat, L(k), plus the head of the next
+beat: B(48m + k) = L(k) + β^(48-k) H'(0), where H'(i) is the backward sum over lanes i to D_MAX of beat m + 1.
+
+Bit-true form. All filter values are integers in units of 2^-3 of the U LSB, the coefficient b[j] is
+``BETA[j]`` (b[j] is β^j in units of 2^-18), and each polarization-joint component (real and imaginary) is
+filtered alike. For beat m with N = 48 lanes:
+
+1. Inputs: u[k] = U(48m + k) * 8.
+
+2. Scan: the Brent-Kung scan ``BK(x)`` of an array x of n entries runs, for s = 0, 1, ... while 2^(s+1) <= n,
+   the up-sweep step x[k] += mulr(x[k - 2^s], b[2^s]) for every k = 2^(s+1) - 1 + a 2^(s+1) < n (a >= 0),
+   and then, for s from the last up-sweep level down to 0, the down-sweep step x[k] += mulr(x[k - 2^s],
+   b[2^s]) for every k = a 2^(s+1) + 2^s - 1 < n (a >= 1). Every step of one level reads the values left by
+   the level before it.
+
+3. Forward scan P = BK(u). Suffix scan L = reverse(BK(reverse(u))). Head scan H = reverse(BK(reverse(u[0 ..
+   D_MAX]))), so H[i] = sum_{j=i..D_MAX} β^(j-i) u[j] with the scan's own rounding.
+
+4. Broadcast and loop: F[k] = sat(mulr(f, b[k + 1]) + P[k], 24) for every k, where f is the state. Then f
+   takes F[47]. The state is 0 after reset.
+
+5. Look-ahead is used when beat m + 1 is near and does not carry an estimator switch. Its head scan H' and its
+   F values F'[0 .. D_MAX - 1] are then taken, and for every lane k
+
+   ::
+
+      B[k]  = L[k] + mulr(H'[0], b[48 - k])
+      Fd    = F[k + D]              if k + D <= 47, else F'[k + D - 48]
+      Bd    = B[k + D + 1]          if k + D + 1 <= 47, else H'[k + D + 1 - 48]
+      S[k]  = F[k] + B[k] - u[k] + mulr(Fd - Bd, b[D + 1])
+
+   Without look-ahead each lane uses the lag d = min(D, 47 - k) and H' = 0:
+
+   ::
+
+      B[k]  = L[k]
+      Fd    = F[k + d]
+      Bd    = L[k + d + 1]          if k + d + 1 <= 47, else 0
+      S[k]  = F[k] + B[k] - u[k] + mulr(Fd - Bd, b[d + 1])
+
+6. Output: the estimate is sat(rnd(S[k], 6), 20) for each component.
+
+D is the ``EST.LAG`` setting, limited to D_MAX. Only F saturates. Every other value fits its register for any
+coefficient table, because a scan spans at most 48 lanes. When an estimator switch changes the U shift from
+s_old to s_new, the state becomes f' = rnd(f, s_new - s_old) for a larger shift and sat(f * 2^(s_old -
+s_new), 24) for a smaller one, before the switching beat is filtered.
+
+Root and cycle count
+~~~~~~~~~~~~~~~~~~~~
+
+The arg of the estimate (X0, Y0) is found by a CORDIC in vectoring mode. Zero gives an angle of 0. Otherwise
+the start is X = X0, Y = Y0, z = 0 when X0 >= 0, and X = -X0, Y = -Y0, z = 2^15 when X0 < 0. Then for i = 0
+to 11, with shifts being arithmetic:
+
+::
+
+   if Y >= 0:  X, Y, z = X + (Y >> i), Y - (X >> i), z + A[i]
+   else:       X, Y, z = X - (Y >> i), Y + (X >> i), z - A[i]
+
+with z taken mod 2^16 and A = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5 (atan(2^-i) in units of
+2^-16 turn). The angle is φ = rnd(z, 4) mod 4096 read as a signed 12-bit value, in units of 2^-12 turn.
+
+The cycle count of Section IV, eq. (18), counts crossings of the negative real axis. With d = φ(n) - φ(n-1),
+the increment is +1 when d < -2048, -1 when d > 2048 and 0 otherwise, and c(n) = (c(n-1) + increment) mod 4.
+Across the beat this is a prefix sum modulo 4, seeded by lane 47 of the previous accepted beat (φ and c are
+0 after reset). The phase estimate, in units of 2^-14 turn, is θ(n) = (φ(n) + 4096 c(n)) mod 2^14.
+
+Final derotation and slicing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With i = rnd(θ, 4) mod 1024 and (c, s) from the table, each derotated symbol x' = (a, b) becomes
+
+::
+
+   yr = sat(rnd(a c + b s, 12), 8)
+   yi = sat(rnd(b c - a s, 12), 8)
+
+where the saturation is symmetric, to -127 and +127. The soft output is y rotated by its polarization's slip
+quadrant q, that is y (-j)^q: q = 0 gives (yr, yi), 1 gives (yi, -yr), 2 gives (-yr, -yi) and 3 gives (-yi, yr).
+The hard decision holds the sign bits of the soft output.
+
+Pilot judgement
+~~~~~~~~~~~~~~~
+
+The quadrant of a vector v is 0 when vr >= 0 and vi >= 0, 1 when vr < 0 and vi >= 0, 2 when both are negative
+and 3 when vr >= 0 and vi < 0. Rotations are done by swapping and negating, never by adding to a quadrant
+number, because the two differ on the axes.
+
+At a known pilot in lane k the engine forms y_X and y_Y of that lane as above, and removes the table values:
+a0 = y_X (-j)^(p_X) and b0 = y_Y (-j)^(p_Y). Then, with the current quadrants q_X and q_Y,
+
+::
+
+   a = a0 (-j)^(q_X),  b = b0 (-j)^(q_Y)
+   agree = 16 (ar br + ai bi) >= 3 (ar^2 + ai^2 + br^2 + bi^2)
+   rX = quadrant(a),  rY = quadrant(b),  rS = quadrant(a + b)
+
+If agree: a common rotation r = rS is taken. When r is not 0, both quadrants become (q + r) mod 4 from lane k
+on and the beat's slip flag is set. A polarization whose own rotation differs from r (rX != r or rY != r) sets
+its pilot error flag. Both pending differences are cleared.
+
+If not agree: the polarizations disagree, for example because one of them alone is rotated, and the sum is
+meaningless. No common rotation is taken. For each polarization with a nonzero own rotation, its pilot error
+flag is set. If that rotation equals its pending difference, its quadrant alone becomes (q + rP) mod 4 from
+lane k on, the slip flag is set and the pending difference clears. Otherwise the pending difference takes the
+own rotation (including 0).
+
+Pilots of one beat are judged in lane order, each with the quadrants left by the one before. Pending
+differences and quadrants are 0 after reset. The agreement test accepts two vectors within about 68 degrees of
+each other when their magnitudes are equal, so a single polarization rotated by a quarter or half turn is
+taken apart from the common slips that the sum decides.

@@ -1,0 +1,294 @@
+Alterf-CPR interface
+====================
+
+This document specifies what is seen at the ports of ``cpr_top``: the two streams, the register port, reset,
+the register map and the rules by which settings take effect. It is written to be verified from. The
+arithmetic that produces the output values is specified in the design document (``doc/design.rst``, section
+"Arithmetic"), and a bit-true model of it gives the expected output of every test.
+
+Ports
+-----
+
+The top takes one configuration struct and four type parameters. The defaults give the full 48-lane build.
+The layout build uses ``CPR_CFG_LAYOUT`` and the ``*_layout_t`` types of ``cpr_beat_pkg``.
+
+================ ============================== ===============================================================
+Parameter        Default                        Meaning
+================ ============================== ===============================================================
+``CFG``          ``cpr_pkg::CPR_CFG_DEFAULT``   lanes 48, ``d_max`` 16, ``gap_slack`` 2, ``k_delay`` 18
+``in_beat_t``    ``cpr_beat_pkg::in_beat_t``    input beat
+``out_beat_t``   ``cpr_beat_pkg::out_beat_t``   output beat
+``info_t``       ``cpr_beat_pkg::info_t``       sideband carried down the pipeline (internal)
+``apb_req_t``    ``cpr_beat_pkg::apb_req_t``    APB4 request
+``apb_resp_t``   ``cpr_beat_pkg::apb_resp_t``   APB4 response
+================ ============================== ===============================================================
+
+================ ========= ============== ==================================================================
+Port             Direction Type           Description
+================ ========= ============== ==================================================================
+``clk_i``        in        logic          the single clock, 360 MHz
+``rst_ni``       in        logic          asynchronous reset, active low
+``in_valid_i``   in        logic          input beat valid
+``in_ready_o``   out       logic          input beat ready
+``in_beat_i``    in        in_beat_t      input beat
+``out_valid_o``  out       logic          output beat valid
+``out_ready_i``  in        logic          output beat ready
+``out_beat_o``   out       out_beat_t     output beat
+``apb_req_i``    in        apb_req_t      APB4 request (PADDR, PPROT, PSEL, PENABLE, PWRITE, PWDATA, PSTRB)
+``apb_resp_o``   out       apb_resp_t     APB4 response (PREADY, PRDATA, PSLVERR)
+================ ========= ============== ==================================================================
+
+Beats
+~~~~~
+
+Every field is a packed struct member, listed from the most significant bit down. ``cplx8_t`` is
+``{re, im}`` with two signed 8-bit fields, so ``re`` is the upper byte. Arrays are packed with lane 0 in the
+least significant position. With 48 lanes the input beat is 1,584 bits and the output beat 2,019 bits.
+
+Input beat (``in_beat_t``):
+
+================= ======================= ==============================================================
+Field             Type                    Meaning
+================= ======================= ==============================================================
+``frame_start``   ``logic [LANES-1:0]``   bit k marks lane k as the first symbol of a pilot frame
+``y``             ``cplx8_t [LANES-1:0]`` Y-polarization symbols
+``x``             ``cplx8_t [LANES-1:0]`` X-polarization symbols
+================= ======================= ==============================================================
+
+Output beat (``out_beat_t``):
+
+================= ======================= ==============================================================
+Field             Type                    Meaning
+================= ======================= ==============================================================
+``slip``          ``logic``               a quadrant correction was made at a pilot of this beat
+``pilot_error_y`` ``logic``               a Y pilot of this beat was judged in error
+``pilot_error_x`` ``logic``               an X pilot of this beat was judged in error
+``pilot_mask``    ``logic [LANES-1:0]``   bit k set where lane k carries a pilot known to the engine
+``frame_start``   ``logic [LANES-1:0]``   the input frame-start vector of the same beat
+``hard_y``        ``hard_t [LANES-1:0]``  Y hard decisions, 4 bits a symbol
+``hard_x``        ``hard_t [LANES-1:0]``  X hard decisions
+``soft_y``        ``cplx8_t [LANES-1:0]`` Y derotated symbols
+``soft_x``        ``cplx8_t [LANES-1:0]`` X derotated symbols
+================= ======================= ==============================================================
+
+A hard decision holds the in-phase sign in bit 0 and the quadrature sign in bit 1, each 1 when the soft value
+is negative. This is Gray mapping for QPSK. Bits 3 and 2 are zero in QPSK mode. Lane k of an output beat is
+always lane k of the input beat that produced it.
+
+Stream protocol
+---------------
+
+A beat is accepted in a cycle where ``in_valid_i`` and ``in_ready_o`` are both high, and delivered in a cycle
+where ``out_valid_o`` and ``out_ready_i`` are both high. The usual valid and ready rules hold on both sides.
+Once ``in_valid_i`` is high it may fall again without a transfer, because the engine never depends on it
+staying high. ``out_valid_o`` stays high and ``out_beat_o`` stable until the beat is delivered. The demapper
+may hold ``out_ready_i`` low until it sees ``out_valid_o``.
+
+Symbols are numbered in the order they were accepted. Cycles without an accepted beat carry no symbol, so the
+phase estimate, the frequency accumulator, the cycle count, the slip quadrants and the pilot counter advance
+only on accepted beats.
+
+Gaps and the near tag
+~~~~~~~~~~~~~~~~~~~~~
+
+The engine counts the idle input cycles before each accepted beat, which are the cycles with ``in_valid_i``
+low since the previous accepted beat, whether the engine was stalled in them or not. A beat is *near* when
+there were at most ``GAP_SLACK`` (2) of them. A cycle with ``in_valid_i`` high and ``in_ready_o`` low is not
+idle. The first beat after reset is never near.
+
+The phase estimate of beat m uses the symbols of beat m+1 exactly when beat m+1 is near and does not switch
+estimator settings (see "Settings"). Otherwise beat m is finished from its own symbols alone. The output of
+the engine is therefore a function of the accepted symbols, their near tags, the register writes and the
+points at which settings were applied. Stalls never change it.
+
+Latency and stalls
+~~~~~~~~~~~~~~~~~~
+
+The engine is one pipeline that advances as a whole. A cycle without an accepted beat sends a bubble down it.
+A beat accepted in cycle t is presented on ``out_valid_o`` in cycle t + L, where L = 38 is the fixed latency
+of this build (``cpr_pkg::Latency``, within the specification's limit of 40), counting only cycles in which the
+pipeline advanced.
+
+The output stage is a two-entry buffer. The pipeline stops in a cycle exactly when the buffer held two beats
+at the end of the previous cycle. This is the only condition that stops it, so low ``out_ready_i`` with an
+empty or half-full buffer costs nothing, and a demapper that waits for ``out_valid_o`` before raising
+``out_ready_i`` cannot deadlock the link. ``in_ready_o`` is high exactly in the cycles in which the pipeline
+advances. A stopped cycle is called a stall. Nothing is lost, duplicated or reordered by gaps or stalls.
+
+Reset
+~~~~~
+
+``rst_ni`` resets every control register asynchronously. Its release is synchronized inside the engine with two
+flip-flops. While the engine is in reset ``in_ready_o``, ``out_valid_o`` and ``PREADY`` are low, and no
+transfer is accepted. ``in_ready_o`` and ``PREADY`` go high after the third rising edge of ``clk_i`` that
+follows the rise of ``rst_ni``, and a beat or an APB access presented in that first cycle is accepted. An APB
+access that is under way while the engine is in reset is held by the low ``PREADY`` and completes in that
+first cycle.
+
+A reset loses the beats in flight and returns every register and setting to its reset value. The engine then
+is unsynchronized (see "Pilots and frames"). The datapath registers are not reset and carry no state that
+reaches the outputs after the first L accepted beats.
+
+Pilots and frames
+-----------------
+
+Upstream frame synchronization marks the first symbol of each pilot frame with a frame-start bit. That symbol
+is pilot 0 of the frame. Pilots then follow every P symbols of the same polarization (P = 32 or 64, register
+``MODE.PILOT_SPACING``), and pilot j of a frame is expected to carry entry j mod 64 of the pilot table. A
+table entry holds a 2-bit X value and a 2-bit Y value, and value v stands for the QPSK symbol at angle
+45 + 90 v degrees.
+
+Only the lowest-lane frame-start bit of a beat is acted on. Every frame start restarts the pilot count at its
+lane, whether or not it agrees with the running count, so a frame start that disagrees resynchronizes the
+count. Pilots of the old count that lie at lower lanes of the same beat still stand, and those at the
+frame-start lane or above are dropped. A beat can therefore hold up to ceil(LANES/32) + 1 pilots (3 with 48
+lanes, for example at lanes 0, 8 and 40 with P = 32), and every one of them is used.
+
+From reset until the first frame start the engine is *unsynchronized*. It then estimates phase but knows no
+pilots, so ``pilot_mask`` is zero and no pilot is judged. It is synchronized from the first frame start on,
+including the pilots of that beat.
+
+Pilot judgement and slip correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each polarization has a slip quadrant, 0 after reset, which rotates its output symbols by a multiple of a
+quarter turn. At every known pilot the engine compares both derotated pilots with their table values and
+decides in lane order, so a second pilot of a beat is judged with the first one's correction in force. The
+decision rule is given in the design document. Its outcomes at the ports are:
+
+* a common correction moves both quadrants from the pilot's lane on and sets ``slip`` for the beat,
+* a correction of one polarization alone, made when the same rotation of that polarization is seen at two
+  consecutive pilots while the polarizations disagree, also sets ``slip``,
+* a pilot whose own rotation differs from the one applied sets ``pilot_error_x`` or ``pilot_error_y``.
+
+Quadrants change only at pilots, at most once per polarization per pilot.
+
+Registers
+---------
+
+The register port is a 32-bit APB4 slave. It answers every access with ``PREADY`` high in its access phase,
+except in reset. ``PADDR`` is a byte address and its two low bits are ignored. An access to an address that
+is not listed below answers ``PSLVERR`` and changes nothing. Writes honour ``PSTRB``: a byte lane whose strobe
+is low keeps its old value. Reserved bits read as zero and ignore writes. ``PPROT`` is ignored.
+
+Register map
+~~~~~~~~~~~~
+
+=========== =============== ====== =============================================================
+Offset      Name            Access Description
+=========== =============== ====== =============================================================
+0x000       ``ID``          RO     0x4350_5201
+0x004       ``CTRL``        WO     actions, reads as zero
+0x008       ``STATUS``      RO     engine state
+0x010       ``MODE``        RW     symbol settings, shadowed
+0x014       ``EST``         RW     estimator settings, shadowed
+0x018       ``DELTA``       RW     frequency offset, shadowed (estimator group)
+0x100-0x1BC ``BETA[1..48]`` RW     filter coefficient table, shadowed (estimator group)
+0x200-0x2FC ``PILOT[0..63]`` RW    pilot table, shadowed (symbol group)
+=========== =============== ====== =============================================================
+
+``BETA[j]`` sits at 0x100 + 4 (j - 1) and ``PILOT[i]`` at 0x200 + 4 i. In the layout build ``BETA`` has 12
+entries and 0x130 to 0x1BC are unmapped.
+
+``CTRL`` (write only, reads 0):
+
+===== ========== =========================================================================
+Bits  Field      Description
+===== ========== =========================================================================
+0     APPLY      1 requests that the shadow settings be applied at the next frame start
+1     CANCEL     1 withdraws a pending APPLY that no beat has been tagged with yet
+31:2  reserved
+===== ========== =========================================================================
+
+``STATUS`` (read only):
+
+===== ============== =====================================================================
+Bits  Field          Description
+===== ============== =====================================================================
+0     SYNC           a frame start has been seen since reset
+1     APPLY_PENDING  an APPLY is in progress, from the write until every unit has switched
+2     APPLY_TAGGED   the pending APPLY has been tagged to a beat and can no longer be cancelled
+31:3  reserved
+===== ============== =====================================================================
+
+``MODE`` (symbol settings):
+
+===== ================= ===== ===============================================================
+Bits  Field             Reset Description
+===== ================= ===== ===============================================================
+4     PILOT_SPACING     0     0: a pilot every 32 symbols, 1: every 64
+31:5, reserved
+3:0
+===== ================= ===== ===============================================================
+
+``EST`` (estimator settings):
+
+===== ========= ===== ======================================================================
+Bits  Field     Reset Description
+===== ========= ===== ======================================================================
+4:0   LAG       0     Wiener filter lag D, 0 to 16 (0 to 11 in the layout build); larger values
+                      are taken as the maximum
+11:8  U_SHIFT   8     right shift of the joint fourth-power term, 0 to 15
+31:12 reserved
+7:5
+===== ========= ===== ======================================================================
+
+``DELTA`` (estimator settings):
+
+===== ========= ===== ======================================================================
+Bits  Field     Reset Description
+===== ========= ===== ======================================================================
+21:0  DELTA     0     frequency offset removed, two's complement, in units of 2^-24 turn per
+                      symbol, so the range is -1/8 to +1/8 turn per symbol (plus or minus Rs/8)
+31:22 reserved
+===== ========= ===== ======================================================================
+
+``BETA[j]`` (estimator settings): bits 17:0 hold round(2^18 β^j), an unsigned fraction, reset 0. Software
+computes β from linewidth and SNR with eq. (12) of Taylor, "Phase Estimation Methods for Optical Coherent
+Detection Using Digital Signal Processing" (J. Lightwave Technol., 2009), and clamps it to at most 255/256 so
+that the filter state fits its 24 bits.
+
+``PILOT[i]`` (symbol settings): bits 1:0 hold the X value and bits 3:2 the Y value of table entry i, reset 0.
+
+Settings
+--------
+
+Software writes the shadow registers and then sets ``CTRL.APPLY``. Reads of a shadowed register return the
+shadow value. The settings in use are copies held by the units, and they change only through APPLY. There are
+two groups:
+
+* symbol settings (``MODE``, ``PILOT``) switch exactly at the frame-start symbol, lane by lane,
+* estimator settings (``EST``, ``DELTA``, ``BETA``) switch at the first beat that starts at or after the
+  frame-start symbol, which is the frame-start beat itself when the frame starts in lane 0, and otherwise the
+  next accepted beat.
+
+An APPLY written in cycle t is seen by beats accepted from cycle t + 1 on. While the engine is synchronized,
+the first such beat that carries a frame start is *tagged* with the switch. While it is unsynchronized, the
+first such beat is tagged whether or not it carries a frame start, and both groups switch at its lane 0. The
+beat before an estimator switch is finished without look-ahead, because its successor is filtered with other
+coefficients. When the U shift changes, the filter state is rescaled by the difference as the new set loads.
+
+``STATUS.APPLY_PENDING`` is set by the APPLY write and clears once the beat that switches the estimator
+settings has passed the last unit that loads them. ``STATUS.APPLY_TAGGED`` is set when the first beat is
+tagged and clears with ``APPLY_PENDING``.
+
+Rules where requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================================================= ==============================================
+Case                                                    Outcome
+======================================================= ==============================================
+write to a shadowed register while APPLY_PENDING        ``PSLVERR``, register unchanged
+write to ``CTRL`` with APPLY while APPLY_PENDING        no effect, OKAY
+write to ``CTRL`` with CANCEL while pending, not tagged APPLY withdrawn, both status bits clear
+write to ``CTRL`` with CANCEL after tagging             ``PSLVERR``, the apply goes ahead
+CANCEL in the same cycle as the tagging beat            the apply goes ahead, the write answers OKAY
+write to ``CTRL`` with CANCEL and nothing pending       no effect, OKAY
+write to ``CTRL`` with both APPLY and CANCEL            taken as CANCEL alone
+write to ``ID`` or ``STATUS``                           ignored, OKAY
+access to an unlisted address                           ``PSLVERR``, nothing changes
+APPLY, and no frame start ever follows                  stays pending, CANCEL withdraws it
+two frame-start bits in one beat                        only the lowest lane acts
+======================================================= ==============================================
+
+The ``CTRL`` action bits act only when ``PSTRB[0]`` is high.

@@ -1,0 +1,20 @@
+// Stream, sideband and APB4 types of the full and layout builds
+`include "cpr_typedef.svh"
+
+package cpr_beat_pkg;
+
+  // Full build
+  `CPR_TYPEDEF_IN_BEAT(in_beat_t, 48)
+  `CPR_TYPEDEF_OUT_BEAT(out_beat_t, 48)
+  `CPR_TYPEDEF_INFO(info_t, 48)
+
+  // Layout build
+  `CPR_TYPEDEF_IN_BEAT(in_beat_layout_t, 12)
+  `CPR_TYPEDEF_OUT_BEAT(out_beat_layout_t, 12)
+  `CPR_TYPEDEF_INFO(info_layout_t, 12)
+
+  // Register port
+  `CPR_TYPEDEF_APB_REQ(apb_req_t, cpr_pkg::ApbAddrWidth)
+  `CPR_TYPEDEF_APB_RESP(apb_resp_t)
+
+endpackage

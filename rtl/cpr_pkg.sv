@@ -1,0 +1,115 @@
+// Alterf-CPR configuration, element types and settings
+package cpr_pkg;
+
+  // Build configuration
+  typedef struct packed {
+    int unsigned lanes;
+    int unsigned d_max;
+    int unsigned gap_slack;
+    int unsigned k_delay;
+  } cpr_cfg_t;
+
+  localparam cpr_cfg_t CPR_CFG_DEFAULT = '{lanes: 48, d_max: 16, gap_slack: 2, k_delay: 18};
+  localparam cpr_cfg_t CPR_CFG_LAYOUT = '{lanes: 12, d_max: 11, gap_slack: 2, k_delay: 18};
+
+  // Datapath widths
+  localparam int unsigned SampleWidth = 8;  // input and output I or Q
+  localparam int unsigned SymbolWidth = 10;  // frequency-derotated I or Q, half-LSB units
+  localparam int unsigned TermWidth = 12;  // joint fourth-power term U
+  localparam int unsigned CoefWidth = 18;  // beta powers, unsigned fraction
+  localparam int unsigned GuardBits = 3;  // filter guard bits below the U LSB
+  localparam int unsigned StateWidth = 24;  // filter state F
+  localparam int unsigned EstimateWidth = 20;  // filter output S as handed to the root
+  localparam int unsigned PhaseWidth = 24;  // frequency accumulator, turns
+  localparam int unsigned DeltaWidth = 22;  // frequency offset per symbol, turns
+  localparam int unsigned AngleWidth = 12;  // arg of S, turns
+  localparam int unsigned ThetaWidth = 14;  // phase estimate, turns
+  localparam int unsigned TrigIndexWidth = 10;  // sine and cosine table index, turns
+  localparam int unsigned TrigWidth = 12;  // sine and cosine value, amplitude 2047
+  localparam int unsigned LaneWidth = 6;
+  localparam int unsigned PilotTableDepth = 64;
+  localparam int unsigned HardWidth = 4;
+
+  // Pipeline latency per unit, in advancing cycles
+  localparam int unsigned LatencyIngress = 1;
+  localparam int unsigned LatencyFreq = 3;
+  localparam int unsigned LatencyModrem = 3;
+  localparam int unsigned LatencyWiener = 16;
+  localparam int unsigned LatencyUnwrap = 11;
+  localparam int unsigned LatencyDerot = 4;
+  localparam int unsigned Latency = LatencyIngress + LatencyFreq + LatencyModrem + LatencyWiener +
+      LatencyUnwrap + LatencyDerot;
+
+  // Element types
+  typedef logic signed [SampleWidth-1:0] sample_t;
+  typedef struct packed {
+    sample_t re;
+    sample_t im;
+  } cplx8_t;
+
+  typedef logic signed [SymbolWidth-1:0] symbol_t;
+  typedef struct packed {
+    symbol_t re;
+    symbol_t im;
+  } cplx_symbol_t;
+
+  typedef logic signed [TermWidth-1:0] term_t;
+  typedef struct packed {
+    term_t re;
+    term_t im;
+  } cplx_term_t;
+
+  typedef logic signed [EstimateWidth-1:0] estimate_t;
+  typedef struct packed {
+    estimate_t re;
+    estimate_t im;
+  } cplx_estimate_t;
+
+  typedef logic [CoefWidth-1:0] coef_t;
+  typedef logic [ThetaWidth-1:0] theta_t;
+  typedef logic [1:0] quadrant_t;
+  typedef logic [HardWidth-1:0] hard_t;
+  typedef logic [LaneWidth-1:0] lane_t;
+
+  // Pilot slot, filled in lane order
+  typedef struct packed {
+    logic valid;
+    lane_t lane;
+    quadrant_t value_y;
+    quadrant_t value_x;
+  } pilot_slot_t;
+
+  // One more slot than ceil(lanes/32), because a resynchronizing frame start can add a pilot
+  function automatic int unsigned pilot_slots(int unsigned lanes);
+    return (lanes + 31) / 32 + 1;
+  endfunction
+
+  // Pilot table entry
+  typedef struct packed {
+    quadrant_t y;
+    quadrant_t x;
+  } pilot_entry_t;
+
+  // Settings other than the beta table
+  typedef struct packed {
+    // symbol group
+    logic pilot_spacing_64;
+    pilot_entry_t [PilotTableDepth-1:0] pilot_table;
+    // estimator group
+    logic [4:0] lag;
+    logic [3:0] u_shift;
+    logic signed [DeltaWidth-1:0] delta;
+  } settings_t;
+
+  localparam settings_t SettingsReset = '{
+      pilot_spacing_64: 1'b0,
+      pilot_table: '0,
+      lag: 5'd0,
+      u_shift: 4'd8,
+      delta: '0
+  };
+
+  // APB4 address width
+  localparam int unsigned ApbAddrWidth = 12;
+
+endpackage

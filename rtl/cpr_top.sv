@@ -1,0 +1,279 @@
+// Alterf-CPR carrier frequency and phase recovery engine
+//
+// Each cycle the engine takes one beat of LANES X and LANES Y symbols, removes the frequency offset,
+// estimates the laser phase once for both polarizations with a look-ahead Wiener filter, resolves the
+// quadrant at pilots and hands back the derotated symbols and their decisions exactly Latency cycles
+// later. The whole pipeline advances together and stops only while the output buffer is full.
+module cpr_top #(
+    parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
+    parameter type in_beat_t = cpr_beat_pkg::in_beat_t,
+    parameter type out_beat_t = cpr_beat_pkg::out_beat_t,
+    parameter type info_t = cpr_beat_pkg::info_t,
+    parameter type apb_req_t = cpr_beat_pkg::apb_req_t,
+    parameter type apb_resp_t = cpr_beat_pkg::apb_resp_t
+) (
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    // equalizer stream
+    input  logic      in_valid_i,
+    output logic      in_ready_o,
+    input  in_beat_t  in_beat_i,
+    // demapper stream
+    output logic      out_valid_o,
+    input  logic      out_ready_i,
+    output out_beat_t out_beat_o,
+    // registers
+    input  apb_req_t  apb_req_i,
+    output apb_resp_t apb_resp_o
+);
+
+  import cpr_pkg::*;
+
+  localparam int unsigned Lanes = CFG.lanes;
+  localparam int unsigned DelayToUnwrap = LatencyModrem + LatencyWiener;
+  localparam int unsigned DelayToDerot = LatencyUnwrap;
+
+  typedef enum int unsigned {
+    UnitIngress,
+    UnitFreq,
+    UnitModrem,
+    UnitWiener,
+    UnitUnwrap,
+    UnitDerot,
+    UnitDelay,
+    UnitCount
+  } unit_e;
+
+  typedef cplx8_t [Lanes-1:0] sample_beat_t;
+  typedef cplx_symbol_t [Lanes-1:0] symbol_beat_t;
+  typedef struct packed {
+    symbol_beat_t x;
+    symbol_beat_t y;
+  } symbol_pair_t;
+
+  logic rst_n;
+
+  logic stall_request;
+  logic [UnitCount-1:0] stall_q;
+  logic [UnitCount-1:0] advance;
+
+  settings_t settings;
+  coef_t [Lanes-1:0] beta;
+  logic apply_request;
+  logic apply_tagged;
+  logic apply_done;
+  logic sync;
+
+  info_t ingress_info;
+  sample_beat_t ingress_x;
+  sample_beat_t ingress_y;
+
+  info_t freq_info;
+  symbol_beat_t freq_x;
+  symbol_beat_t freq_y;
+
+  info_t modrem_info;
+  cplx_term_t [Lanes-1:0] modrem_term;
+
+  info_t wiener_info;
+  cplx_estimate_t [Lanes-1:0] wiener_estimate;
+
+  info_t unwrap_info;
+  theta_t [Lanes-1:0] unwrap_theta;
+  quadrant_t [Lanes-1:0] unwrap_quadrant_x;
+  quadrant_t [Lanes-1:0] unwrap_quadrant_y;
+  logic unwrap_slip;
+  logic unwrap_pilot_error_x;
+  logic unwrap_pilot_error_y;
+
+  symbol_pair_t delay_in;
+  symbol_pair_t delay_unwrap;
+  symbol_pair_t delay_derot;
+
+  // Reset
+  cpr_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // Stall, one register per unit to keep each fanout tree short
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_q <= '1;
+    end else begin
+      stall_q <= {UnitCount{stall_request}};
+    end
+  end
+
+  assign advance = ~stall_q;
+
+  // Registers
+  cpr_regs #(
+      .CFG(CFG),
+      .apb_req_t(apb_req_t),
+      .apb_resp_t(apb_resp_t)
+  ) u_regs (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .apb_req_i(apb_req_i),
+      .apb_resp_o(apb_resp_o),
+      .settings_o(settings),
+      .beta_o(beta),
+      .apply_request_o(apply_request),
+      .apply_tagged_i(apply_tagged),
+      .apply_done_i(apply_done),
+      .sync_i(sync)
+  );
+
+  // Ingress and pilot demultiplexer
+  cpr_ingress #(
+      .CFG(CFG),
+      .in_beat_t(in_beat_t),
+      .info_t(info_t)
+  ) u_ingress (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .advance_i(advance[UnitIngress]),
+      .in_valid_i(in_valid_i),
+      .in_ready_o(in_ready_o),
+      .in_beat_i(in_beat_i),
+      .settings_i(settings),
+      .apply_request_i(apply_request),
+      .apply_tagged_o(apply_tagged),
+      .sync_o(sync),
+      .info_o(ingress_info),
+      .x_o(ingress_x),
+      .y_o(ingress_y)
+  );
+
+  // Frequency derotator
+  cpr_freq #(
+      .CFG(CFG),
+      .info_t(info_t)
+  ) u_freq (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .advance_i(advance[UnitFreq]),
+      .settings_i(settings),
+      .info_i(ingress_info),
+      .x_i(ingress_x),
+      .y_i(ingress_y),
+      .info_o(freq_info),
+      .x_o(freq_x),
+      .y_o(freq_y)
+  );
+
+  // Modulation removal
+  cpr_modrem #(
+      .CFG(CFG),
+      .info_t(info_t)
+  ) u_modrem (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .advance_i(advance[UnitModrem]),
+      .settings_i(settings),
+      .info_i(freq_info),
+      .x_i(freq_x),
+      .y_i(freq_y),
+      .info_o(modrem_info),
+      .term_o(modrem_term)
+  );
+
+  // Look-ahead Wiener filter
+  cpr_wiener #(
+      .CFG(CFG),
+      .info_t(info_t)
+  ) u_wiener (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .advance_i(advance[UnitWiener]),
+      .settings_i(settings),
+      .beta_i(beta),
+      .info_i(modrem_info),
+      .term_i(modrem_term),
+      .info_o(wiener_info),
+      .estimate_o(wiener_estimate)
+  );
+
+  // Symbol delay line beside the estimator
+  assign delay_in = '{x: freq_x, y: freq_y};
+
+  cpr_pipe #(
+      .Depth (DelayToUnwrap),
+      .data_t(symbol_pair_t)
+  ) u_delay_unwrap (
+      .clk_i(clk_i),
+      .advance_i(advance[UnitDelay]),
+      .data_i(delay_in),
+      .data_o(delay_unwrap)
+  );
+
+  cpr_pipe #(
+      .Depth (DelayToDerot),
+      .data_t(symbol_pair_t)
+  ) u_delay_derot (
+      .clk_i(clk_i),
+      .advance_i(advance[UnitDelay]),
+      .data_i(delay_unwrap),
+      .data_o(delay_derot)
+  );
+
+  // Root, unwrap and slip corrector
+  cpr_unwrap #(
+      .CFG(CFG),
+      .info_t(info_t)
+  ) u_unwrap (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .advance_i(advance[UnitUnwrap]),
+      .info_i(wiener_info),
+      .estimate_i(wiener_estimate),
+      .x_i(delay_unwrap.x),
+      .y_i(delay_unwrap.y),
+      .info_o(unwrap_info),
+      .theta_o(unwrap_theta),
+      .quadrant_x_o(unwrap_quadrant_x),
+      .quadrant_y_o(unwrap_quadrant_y),
+      .slip_o(unwrap_slip),
+      .pilot_error_x_o(unwrap_pilot_error_x),
+      .pilot_error_y_o(unwrap_pilot_error_y)
+  );
+
+  // Derotation, slicer and output
+  cpr_derot #(
+      .CFG(CFG),
+      .info_t(info_t),
+      .out_beat_t(out_beat_t)
+  ) u_derot (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .advance_i(advance[UnitDerot]),
+      .settings_i(settings),
+      .info_i(unwrap_info),
+      .x_i(delay_derot.x),
+      .y_i(delay_derot.y),
+      .theta_i(unwrap_theta),
+      .quadrant_x_i(unwrap_quadrant_x),
+      .quadrant_y_i(unwrap_quadrant_y),
+      .slip_i(unwrap_slip),
+      .pilot_error_x_i(unwrap_pilot_error_x),
+      .pilot_error_y_i(unwrap_pilot_error_y),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_beat_o(out_beat_o),
+      .stall_request_o(stall_request),
+      .apply_done_o(apply_done)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_ready_only_when_advancing :
+  assert property (@(posedge clk_i) disable iff (!rst_n) in_ready_o |-> advance[UnitIngress]);
+  a_stall_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_n) stall_q == {UnitCount{stall_q[0]}});
+  a_latency_within_limit :
+  assert property (@(posedge clk_i) Latency <= 40);
+`endif
+
+endmodule
