@@ -1,0 +1,198 @@
+# Alterf-CPR build and checks
+
+include tools/tools.mk
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+SEED ?= 1
+CASE_TIMEOUT ?= 600
+STEP_TIMEOUT ?= 300
+
+BUILD ?= build
+RTL_DIR ?= rtl
+RESULTS_DIR ?= $(BUILD)/results
+CASES ?= $(BUILD)/cases
+
+MAKE_CASES ?= $(PYTHON) dv/model/make_cases.py --out $(CASES)
+MODEL_TEST ?= $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/test_model.py
+KNOWN_ISSUES ?= dv/known_issues.txt
+TB_LIST ?= dv/tb/tb.f
+TB_TOP ?= tb_cpr_top
+CASE_ARG ?= +case_dir=
+
+# Units whose mutants run in CI
+MUTANT_UNITS ?=
+
+# Shipped builds
+BUILD_NAMES := full layout
+top_full := cpr_top
+list_full := $(RTL_DIR)/cpr.f
+top_layout := cpr_top_layout
+list_layout := $(RTL_DIR)/cpr_layout.f
+
+VERILATOR_WAIVERS := lint/verilator.vlt
+SLANG_WAIVERS := lint/slang.f
+VERILATOR_TB_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+  -Wno-style
+
+# Unit testbenches. Every dv/unit/tb_<unit>.sv has top module tb_<unit> and is built with rtl/cpr.f, plus
+# dv/unit/tb_<unit>.f if it needs more files. A unit with vectors has two entries below: the command that
+# writes them into folder $(1), and the testbench's plusargs for that folder.
+UNIT_NAMES := $(patsubst dv/unit/tb_%.sv,%,$(wildcard dv/unit/tb_*.sv))
+vectors_cpr_derot = $(PYTHON) dv/unit/derot_vectors.py --out $(1)
+args_cpr_derot = +vectors=$(1)
+vectors_cpr_freq = $(PYTHON) dv/unit/freq_modrem_vectors.py freq $(1)
+args_cpr_freq = +vectors=$(1)
+vectors_cpr_modrem = $(PYTHON) dv/unit/freq_modrem_vectors.py modrem $(1)
+args_cpr_modrem = +vectors=$(1)
+vectors_cpr_unwrap = $(PYTHON) dv/unit/unwrap_vectors.py --out $(1)
+args_cpr_unwrap = +vectors=$(1)
+vectors_cpr_wiener = $(PYTHON) dv/unit/wiener_vectors.py --stim $(1)/stim.txt --expect $(1)/expect.txt
+args_cpr_wiener = +stim=$(1)/stim.txt +expect=$(1)/expect.txt
+unit_files = -F $(RTL_DIR)/cpr.f $(if $(wildcard dv/unit/tb_$(1).f),-F dv/unit/tb_$(1).f) dv/unit/tb_$(1).sv
+# File lists are read with -F, so their paths are relative to the list
+top_files := -F $(RTL_DIR)/cpr.f -F $(TB_LIST)
+
+RESULTS := $(PYTHON) scripts/results.py --dir $(RESULTS_DIR)
+RECORD := $(RESULTS) run --quiet --timeout $(STEP_TIMEOUT)
+JUDGE := $(RESULTS) judge
+SUMMARY := $(RESULTS) summary --known $(KNOWN_ISSUES)
+
+FORMAT_FILES = $(shell find rtl dv -name "*.sv" -o -name "*.svh" | sort)
+
+.PHONY: ci lint elab test test-verilator mutants format-check check-tools clean
+.PHONY: lint-steps elab-steps test-steps test-top test-model test-units cases check-one mutant-steps
+
+# Every check leaves build/results/<group>/<name>.status and .log. A failure listed in dv/known_issues.txt
+# (a test name and a reason per line) is reported but does not fail the run.
+ci:
+	@rm -rf $(RESULTS_DIR)
+	-@$(MAKE) --no-print-directory -k lint-steps elab-steps
+	-@$(MAKE) --no-print-directory -k test-steps
+	-@$(MAKE) --no-print-directory mutant-steps
+	@$(SUMMARY)
+
+# Lint
+lint:
+	@rm -rf $(RESULTS_DIR)/lint
+	-@$(MAKE) --no-print-directory -k lint-steps
+	@$(SUMMARY) lint
+
+lint-steps: $(BUILD_NAMES:%=lint-verilator-%) $(BUILD_NAMES:%=lint-slang-%)
+
+lint-verilator-%:
+	@$(RECORD) lint/verilator-$* -- verilator --lint-only -Wall -Mdir $(BUILD)/lint/$* $(VERILATOR_WAIVERS) \
+	  -F $(list_$*) --top-module $(top_$*)
+
+lint-slang-%:
+	@$(RECORD) lint/slang-$* -- slang -q -Wextra -Werror --error-limit 0 -f $(SLANG_WAIVERS) -F $(list_$*) \
+	  --top $(top_$*)
+
+# Elaboration by synthesis
+elab:
+	@rm -rf $(RESULTS_DIR)/elab
+	-@$(MAKE) --no-print-directory -k elab-steps
+	@$(SUMMARY) elab
+
+elab-steps: $(BUILD_NAMES:%=elab-%)
+
+elab-%:
+	@$(RECORD) elab/$* -- $(call elab_check,$(top_$*),$(list_$*))
+
+# Simulation
+test:
+	@rm -rf $(RESULTS_DIR)/top $(RESULTS_DIR)/model $(RESULTS_DIR)/unit
+	-@$(MAKE) --no-print-directory -k test-steps
+	@$(SUMMARY) top model unit
+
+test-steps: test-top test-model test-units
+
+# The model writes one folder per case, and the testbench gets +case_dir=FOLDER. Every testbench prints
+# TEST PASSED or TEST FAILED.
+cases:
+	@rm -rf $(CASES)
+	@$(RECORD) top/make_cases -- $(MAKE_CASES)
+	@mkdir -p $(BUILD)/top
+	@find $(CASES) -mindepth 1 -maxdepth 1 -type d -printf '%f\n' | sort \
+	  | awk '{ print $$1, "$(SEED)", "$(CASE_ARG)$(CASES)/" $$1 }' >$(BUILD)/top/list.txt
+	@if [ ! -s $(BUILD)/top/list.txt ]; then \
+	  $(RECORD) top/cases -- sh -c 'echo "no case folders in $(CASES)"; exit 1'; fi
+
+test-top: cases
+	@$(RECORD) top/build -- $(call sim_build_check,$(top_files),$(TB_TOP))
+	@$(call sim_batch,$(BUILD)/top/run,$(BUILD)/top/list.txt,$(top_files),$(TB_TOP))
+	@$(JUDGE) top $(BUILD)/top/list.txt $(BUILD)/top/run
+
+test-model:
+	@$(RECORD) model/test_model -- $(MODEL_TEST)
+
+test-units:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(UNIT_NAMES:%=unit-%)
+
+unit-%:
+	@rm -rf $(BUILD)/unit/$*
+	@mkdir -p $(BUILD)/unit/$*/vectors
+	@$(if $(vectors_$*),$(RECORD) unit/$*-vectors -- $(call vectors_$*,$(BUILD)/unit/$*/vectors))
+	@echo "$* $(SEED) $(call args_$*,$(BUILD)/unit/$*/vectors)" >$(BUILD)/unit/$*/list.txt
+	@$(call sim_batch,$(BUILD)/unit/$*/run,$(BUILD)/unit/$*/list.txt,$(call unit_files,$*),tb_$*)
+	@$(JUDGE) unit $(BUILD)/unit/$*/list.txt $(BUILD)/unit/$*/run
+
+# The same cases under Verilator, which also measures coverage
+VERILATOR_DIR := $(BUILD)/verilator
+
+test-verilator:
+	@rm -rf $(RESULTS_DIR)/verilator $(VERILATOR_DIR)
+	-@$(MAKE) --no-print-directory verilator-steps
+	@$(SUMMARY) verilator
+
+verilator-steps:
+	@[ -s $(BUILD)/top/list.txt ] || $(MAKE) --no-print-directory cases
+	@mkdir -p $(VERILATOR_DIR)/obj
+	@$(RECORD) verilator/build -- verilator $(VERILATOR_TB_FLAGS) -j $(JOBS) -Mdir $(VERILATOR_DIR)/obj \
+	  $(top_files) --top-module $(TB_TOP) -o sim
+	@mkdir -p $(VERILATOR_DIR)/run
+	@xargs -P $(JOBS) -L 1 bash -c 'timeout $(CASE_TIMEOUT) $(VERILATOR_DIR)/obj/sim +verilator+seed+$$1 \
+	  +verilator+rand+reset+2 "$${@:2}" >$(VERILATOR_DIR)/run/$$0.log 2>&1; \
+	  echo $$? >$(VERILATOR_DIR)/run/$$0.rc' <$(BUILD)/top/list.txt
+	@$(JUDGE) verilator $(BUILD)/top/list.txt $(VERILATOR_DIR)/run
+
+# One test on a given RTL folder, for mutants: make check-one TEST=top/<case> or TEST=unit/<name>
+test_kind = $(firstword $(subst /, ,$(TEST)))
+test_name = $(lastword $(subst /, ,$(TEST)))
+one_top = $(if $(filter top,$(test_kind)),$(TB_TOP),tb_$(test_name))
+one_files = $(if $(filter top,$(test_kind)),$(top_files),$(call unit_files,$(test_name)))
+one_arg = $(if $(filter top,$(test_kind)),$(CASE_ARG)$(CASES)/$(test_name),$(call args_$(test_name),$(BUILD)/vectors))
+
+check-one:
+	@mkdir -p $(BUILD)/vectors
+	@$(RECORD) build -- $(call sim_build_check,$(one_files),$(one_top))
+	@$(if $(filter unit,$(test_kind)),$(if $(vectors_$(test_name)),$(call vectors_$(test_name),$(BUILD)/vectors)))
+	@echo "$(test_name) $(SEED) $(one_arg)" >$(BUILD)/one.txt
+	@$(call sim_batch,$(BUILD)/one,$(BUILD)/one.txt,$(one_files),$(one_top))
+	@$(JUDGE) test $(BUILD)/one.txt $(BUILD)/one
+
+# Mutants, deliberate faults in copies of the RTL
+mutants:
+	@rm -rf $(RESULTS_DIR)/mutant
+	-@$(MAKE) --no-print-directory mutant-steps
+	@$(SUMMARY) mutant
+
+mutant-steps:
+	@$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --results $(RESULTS_DIR)/mutant \
+	  --build $(BUILD)/mutants --cases $(CASES) --jobs $(JOBS)
+
+# Every command that the checks call
+check-tools:
+	@for tool in $(TOOL_COMMANDS) verilator slang $(PYTHON) shuf timeout; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+
+# Formatting, outside CI
+format-check:
+	@verible-verilog-format --inplace --verify $(FORMAT_FILES)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
+-F cpr.f
+cpr_top_layout.sv

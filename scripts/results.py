@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+"""Records check results under build/results and prints the closing summary."""
+import argparse
+import pathlib
+import subprocess
+import sys
+
+PASS_LINE = "TEST PASSED"
+FAIL_LINE = "TEST FAILED"
+TIMEOUT_RC = 124
+BUILD_FAILED_RC = 126
+
+
+def write_status(root, name, verdict, reason):
+    path = root / (name + ".status")
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text(f"{verdict} {reason}\n")
+
+
+def run(args):
+    root = pathlib.Path(args.dir)
+    log = root / (args.name + ".log")
+    log.parent.mkdir(parents=True, exist_ok=True)
+    command = args.command[1:] if args.command[:1] == ["--"] else args.command
+    with open(log, "w") as out:
+        try:
+            rc = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
+                                timeout=args.timeout or None).returncode
+        except subprocess.TimeoutExpired:
+            rc = TIMEOUT_RC
+        except OSError as error:
+            out.write(f"cannot run {command[0]}: {error}\n")
+            rc = 127
+    text = log.read_text(errors="replace")
+    if not args.quiet or rc != 0:
+        sys.stdout.write(text)
+    if rc == 0:
+        write_status(root, args.name, "pass", "")
+    elif rc == TIMEOUT_RC:
+        write_status(root, args.name, "fail", f"timed out after {args.timeout} s")
+    else:
+        write_status(root, args.name, "fail", f"exit code {rc}")
+    print(f"{'PASS' if rc == 0 else 'FAIL'} {args.name}")
+    return rc
+
+
+def judge(log, rc_file):
+    """A simulation passes on exit code 0 with a pass line and no fail line."""
+    if not log.exists() or not rc_file.exists():
+        return "fail", "no log or exit code"
+    rc = int(rc_file.read_text().split()[0])
+    text = log.read_text(errors="replace")
+    if rc == TIMEOUT_RC:
+        return "fail", "timed out"
+    if rc == BUILD_FAILED_RC:
+        return "fail", "build failed"
+    if FAIL_LINE in text:
+        return "fail", "testbench reported failure"
+    if rc != 0:
+        return "fail", f"exit code {rc}"
+    if PASS_LINE not in text:
+        return "fail", "no pass line"
+    return "pass", ""
+
+
+def judge_dir(args):
+    root = pathlib.Path(args.dir)
+    source = pathlib.Path(args.logs)
+    names = [line.split()[0] for line in pathlib.Path(args.list).read_text().splitlines()
+             if line.strip()]
+    for name in names:
+        verdict, reason = judge(source / (name + ".log"), source / (name + ".rc"))
+        write_status(root, f"{args.group}/{name}", verdict, reason)
+        print(f"{verdict.upper()} {args.group}/{name} {reason}".rstrip())
+    return 0
+
+
+def known_issues(path):
+    issues = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                issues[name] = reason.strip()
+    return issues
+
+
+def summary(args):
+    root = pathlib.Path(args.dir)
+    issues = known_issues(pathlib.Path(args.known))
+    groups = args.groups
+    if not groups and root.exists():
+        groups = sorted(p.name for p in root.iterdir() if p.is_dir())
+    passed = failed = unexpected = 0
+    for group in groups:
+        for path in sorted((root / group).rglob("*.status")):
+            name = str(path.relative_to(root).with_suffix(""))
+            verdict, _, reason = path.read_text().strip().partition(" ")
+            if verdict == "pass":
+                passed += 1
+                if name in issues:
+                    print(f"known issue now passes: {name}")
+                continue
+            failed += 1
+            if name in issues:
+                print(f"FAIL {name} (known issue: {issues[name]})")
+            else:
+                unexpected += 1
+                print(f"FAIL {name} {reason}".rstrip())
+    if passed + failed == 0:
+        print("no check ran")
+        unexpected += 1
+    elif failed > unexpected:
+        print(f"{failed - unexpected} of the failures are listed known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if unexpected else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", default="build/results")
+    sub = parser.add_subparsers(dest="action", required=True)
+    p = sub.add_parser("run", help="run a command and record its exit code")
+    p.add_argument("name")
+    p.add_argument("--timeout", type=int, default=0)
+    p.add_argument("--quiet", action="store_true")
+    p.add_argument("command", nargs=argparse.REMAINDER)
+    p.set_defaults(handler=run)
+    p = sub.add_parser("judge", help="judge simulation logs named in a list")
+    p.add_argument("group")
+    p.add_argument("list")
+    p.add_argument("logs")
+    p.set_defaults(handler=judge_dir)
+    p = sub.add_parser("summary", help="print every failure and the closing counts")
+    p.add_argument("groups", nargs="*")
+    p.add_argument("--known", default="dv/known_issues.txt")
+    p.set_defaults(handler=summary)
+    args = parser.parse_args()
+    return args.handler(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
