@@ -1,16 +1,218 @@
+// Frequency derotation of both polarizations
+//
+// The accumulator holds the carrier phase of lane 0 of the next beat, and lane k adds k times the offset,
+// built from shifted copies of the offset so that the beat that switches it already gets its own ramp.
+// Each lane rounds its phase to a table index, looks up one sine and cosine pair for X and Y together, and
+// rotates both symbols with one complex multiply each.
 module cpr_freq #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                                    advance_i,
-    input  cpr_pkg::settings_t                      settings_i,
-    input  info_t                                   info_i,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  advance_i,
+    input  cpr_pkg::settings_t                    settings_i,
+    input  info_t                                 info_i,
     input  cpr_pkg::cplx8_t       [CFG.lanes-1:0] x_i,
     input  cpr_pkg::cplx8_t       [CFG.lanes-1:0] y_i,
-    output info_t                                   info_o,
+    output info_t                                 info_o,
     output cpr_pkg::cplx_symbol_t [CFG.lanes-1:0] x_o,
     output cpr_pkg::cplx_symbol_t [CFG.lanes-1:0] y_o
 );
+
+  import cpr_pkg::*;
+
+  localparam int unsigned Lanes = CFG.lanes;
+  localparam int unsigned Stages = LatencyFreq;
+
+  localparam int unsigned IndexShift = PhaseWidth - TrigIndexWidth;
+  localparam int unsigned ProductWidth = SampleWidth + TrigWidth + 1;
+  localparam int unsigned RotateShift = 10;
+
+  typedef logic [PhaseWidth-1:0] phase_t;
+  typedef logic [TrigIndexWidth-1:0] index_t;
+  typedef logic signed [TrigWidth-1:0] trig_t;
+  typedef logic signed [ProductWidth-1:0] product_t;
+  typedef cplx8_t [Lanes-1:0] sample_beat_t;
+  typedef cplx_symbol_t [Lanes-1:0] symbol_beat_t;
+
+  localparam phase_t IndexRound = phase_t'(1) << (IndexShift - 1);
+  localparam product_t RotateRound = product_t'(1) << (RotateShift - 1);
+  localparam symbol_t MaxSymbol = 362;
+
+  // Constant multiple of the offset in canonical signed digits, at most four terms below 64
+  function automatic phase_t scale_phase(phase_t step, int unsigned factor);
+    phase_t sum;
+    int unsigned rest;
+    sum  = '0;
+    rest = factor;
+    for (int digit = 0; digit < PhaseWidth; digit++) begin
+      if (rest[0]) begin
+        if (rest[1]) begin
+          sum  = sum - (step << digit);
+          rest = rest + 1;
+        end else begin
+          sum  = sum + (step << digit);
+          rest = rest - 1;
+        end
+      end
+      rest = rest >> 1;
+    end
+    return sum;
+  endfunction
+
+  function automatic index_t phase_index(phase_t phase);
+    return index_t'((phase + IndexRound) >> IndexShift);
+  endfunction
+
+  function automatic symbol_t round_product(product_t product);
+    return symbol_t'((product + RotateRound) >>> RotateShift);
+  endfunction
+
+  logic unused_settings;
+  logic delta_switch;
+  logic signed [DeltaWidth-1:0] delta_q;
+  logic signed [DeltaWidth-1:0] delta;
+  phase_t delta_step;
+  phase_t phase_q;
+
+  info_t info_q[Stages];
+
+  index_t [Lanes-1:0] index;
+  index_t [Lanes-1:0] index_q;
+  sample_beat_t x_index_q;
+  sample_beat_t y_index_q;
+
+  trig_t [Lanes-1:0] cosine;
+  trig_t [Lanes-1:0] sine;
+  trig_t [Lanes-1:0] cosine_q;
+  trig_t [Lanes-1:0] sine_q;
+  sample_beat_t x_trig_q;
+  sample_beat_t y_trig_q;
+
+  symbol_beat_t x_rotated;
+  symbol_beat_t y_rotated;
+  symbol_beat_t x_q;
+  symbol_beat_t y_q;
+
+  // Only the offset is used here
+  assign unused_settings = ^settings_i;
+
+  // Active frequency offset
+  // The tagged beat is derotated with the shadow offset as it enters, before the copy loads.
+  assign delta_switch = info_i.valid && info_i.est_switch;
+  assign delta = delta_switch ? settings_i.delta : delta_q;
+  assign delta_step = phase_t'(delta);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delta_q <= '0;
+    end else if (advance_i && delta_switch) begin
+      delta_q <= settings_i.delta;
+    end
+  end
+
+  // Phase accumulator
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else if (advance_i && info_i.valid) begin
+      phase_q <= phase_q + scale_phase(delta_step, Lanes);
+    end
+  end
+
+  // Sideband
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 0; stage < Stages; stage++) begin
+        info_q[stage] <= '0;
+      end
+    end else if (advance_i) begin
+      info_q[0] <= info_i;
+      for (int stage = 1; stage < Stages; stage++) begin
+        info_q[stage] <= info_q[stage-1];
+      end
+    end
+  end
+
+  assign info_o = info_q[Stages-1];
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    // Lane phase and table index
+    assign index[lane] = phase_index(phase_q + scale_phase(delta_step, lane));
+
+    // Sine and cosine
+    cpr_sincos u_sincos (
+        .index_i(index_q[lane]),
+        .cos_o  (cosine[lane]),
+        .sin_o  (sine[lane])
+    );
+
+    // Complex multiply
+    assign x_rotated[lane].re = round_product(
+        x_trig_q[lane].re * cosine_q[lane] + x_trig_q[lane].im * sine_q[lane]
+    );
+    assign x_rotated[lane].im = round_product(
+        x_trig_q[lane].im * cosine_q[lane] - x_trig_q[lane].re * sine_q[lane]
+    );
+    assign y_rotated[lane].re = round_product(
+        y_trig_q[lane].re * cosine_q[lane] + y_trig_q[lane].im * sine_q[lane]
+    );
+    assign y_rotated[lane].im = round_product(
+        y_trig_q[lane].im * cosine_q[lane] - y_trig_q[lane].re * sine_q[lane]
+    );
+  end
+
+  // Datapath stages
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      index_q   <= index;
+      x_index_q <= x_i;
+      y_index_q <= y_i;
+
+      cosine_q  <= cosine;
+      sine_q    <= sine;
+      x_trig_q  <= x_index_q;
+      y_trig_q  <= y_index_q;
+
+      x_q       <= x_rotated;
+      y_q       <= y_rotated;
+    end
+  end
+
+  assign x_o = x_q;
+  assign y_o = y_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  function automatic bit symbols_in_range(symbol_beat_t beat);
+    bit in_range;
+    in_range = 1'b1;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      in_range &= beat[lane].re <= MaxSymbol && beat[lane].re >= -MaxSymbol;
+      in_range &= beat[lane].im <= MaxSymbol && beat[lane].im >= -MaxSymbol;
+    end
+    return in_range;
+  endfunction
+
+  logic beat_enters;
+  logic switch_enters;
+  logic output_in_range;
+
+  assign beat_enters = advance_i && info_i.valid;
+  assign switch_enters = advance_i && delta_switch;
+  assign output_in_range = symbols_in_range(x_o) && symbols_in_range(y_o);
+
+  a_phase_only_on_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !beat_enters |=> $stable(phase_q));
+  a_delta_only_on_switch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !switch_enters |=> $stable(delta_q));
+  a_info_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i |=> $stable(info_o));
+  a_symbols_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i |=> $stable({x_o, y_o}));
+  a_symbols_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) info_o.valid |-> output_in_range);
+`endif
+
 endmodule
