@@ -1,20 +1,320 @@
+// Root, unwrap and slip corrector
+//
+// A CORDIC per lane takes the arg of the estimate, and the crossings of the negative real axis are counted
+// across the beat as a prefix sum modulo 4 seeded from the last lane of the previous beat, which gives the
+// phase estimate. The symbols at the pilot lanes are picked out at the input and carried alone. In stages 9
+// and 10 they are derotated exactly as the final derotation will do it, and the last stage judges them and
+// updates the slip quadrants.
 module cpr_unwrap #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      advance_i,
-    input  info_t                                     info_i,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    advance_i,
+    input  info_t                                   info_i,
     input  cpr_pkg::cplx_estimate_t [CFG.lanes-1:0] estimate_i,
     input  cpr_pkg::cplx_symbol_t   [CFG.lanes-1:0] x_i,
     input  cpr_pkg::cplx_symbol_t   [CFG.lanes-1:0] y_i,
-    output info_t                                     info_o,
+    output info_t                                   info_o,
     output cpr_pkg::theta_t         [CFG.lanes-1:0] theta_o,
     output cpr_pkg::quadrant_t      [CFG.lanes-1:0] quadrant_x_o,
     output cpr_pkg::quadrant_t      [CFG.lanes-1:0] quadrant_y_o,
-    output logic                                      slip_o,
-    output logic                                      pilot_error_x_o,
-    output logic                                      pilot_error_y_o
+    output logic                                    slip_o,
+    output logic                                    pilot_error_x_o,
+    output logic                                    pilot_error_y_o
 );
+
+  import cpr_pkg::*;
+
+  localparam int unsigned Lanes = CFG.lanes;
+  localparam int unsigned Slots = pilot_slots(Lanes);
+
+  // Stage numbers, counted in registers from the input
+  localparam int unsigned StageAngle = 7;
+  localparam int unsigned StageTheta = 8;
+  localparam int unsigned StageTrig = 9;
+  localparam int unsigned StagePilot = 10;
+  localparam int unsigned StageSlip = 11;
+
+  localparam int unsigned CountWidth = 2;
+  localparam int unsigned DifferenceWidth = AngleWidth + 1;
+  localparam int unsigned RoundShift = ThetaWidth - TrigIndexWidth;
+  localparam int unsigned ProductWidth = SymbolWidth + TrigWidth + 2;
+  localparam int unsigned RoundedWidth = ProductWidth - TrigWidth;
+  localparam int unsigned PrefixLevels = $clog2(Lanes);
+
+  typedef logic signed [AngleWidth-1:0] angle_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [TrigIndexWidth-1:0] trig_index_t;
+  typedef logic signed [TrigWidth-1:0] trig_t;
+  typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic signed [RoundedWidth-1:0] rounded_t;
+
+  typedef struct packed {
+    trig_t cos;
+    trig_t sin;
+  } trig_pair_t;
+
+  typedef struct packed {
+    cplx_symbol_t [Slots-1:0] x;
+    cplx_symbol_t [Slots-1:0] y;
+  } pilot_symbols_t;
+
+  localparam sample_t SampleLimit = sample_t'((1 << (SampleWidth - 1)) - 1);
+  localparam product_t RoundHalf = product_t'(1) <<< (TrigWidth - 1);
+
+  // rnd(v, 12), clipped to +-127
+  function automatic sample_t round_saturate(product_t value);
+    rounded_t rounded;
+    rounded = rounded_t'((value + RoundHalf) >>> TrigWidth);
+    if (rounded > rounded_t'(SampleLimit)) begin
+      return SampleLimit;
+    end else if (rounded < -rounded_t'(SampleLimit)) begin
+      return -SampleLimit;
+    end
+    return sample_t'(rounded);
+  endfunction
+
+  // Final derotation of one symbol
+  function automatic cplx8_t derotate(cplx_symbol_t symbol, trig_pair_t trig);
+    product_t real_part;
+    product_t imag_part;
+    real_part = product_t'(symbol.re) * product_t'(trig.cos) +
+        product_t'(symbol.im) * product_t'(trig.sin);
+    imag_part = product_t'(symbol.im) * product_t'(trig.cos) -
+        product_t'(symbol.re) * product_t'(trig.sin);
+    return '{re: round_saturate(real_part), im: round_saturate(imag_part)};
+  endfunction
+
+  info_t info_q[StageSlip];
+
+  pilot_symbols_t pilot_symbols_d;
+  pilot_symbols_t pilot_symbols;
+
+  angle_t [Lanes-1:0] angle;
+  angle_t angle_last_q;
+  count_t count_last_q;
+  count_t [Lanes-1:0] increment;
+  count_t [Lanes-1:0] crossings;
+  count_t [Lanes-1:0] count;
+  theta_t [Lanes-1:0] theta_d;
+  trig_index_t [Lanes-1:0] trig_index_d;
+  trig_index_t [Lanes-1:0] trig_index_q;
+
+  trig_index_t [Slots-1:0] pilot_index;
+  trig_pair_t [Slots-1:0] pilot_trig_d;
+  trig_pair_t [Slots-1:0] pilot_trig_q;
+
+  cplx8_t [Slots-1:0] pilot_x_d;
+  cplx8_t [Slots-1:0] pilot_y_d;
+  cplx8_t [Slots-1:0] pilot_x_q;
+  cplx8_t [Slots-1:0] pilot_y_q;
+
+  // Sideband
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned n = 0; n < StageSlip; n++) begin
+        info_q[n] <= '0;
+      end
+    end else if (advance_i) begin
+      info_q[0] <= info_i;
+      for (int unsigned n = 1; n < StageSlip; n++) begin
+        info_q[n] <= info_q[n-1];
+      end
+    end
+  end
+
+  assign info_o = info_q[StageSlip-1];
+
+  // Pilot symbols, picked out at the input
+  always_comb begin
+    pilot_symbols_d = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      for (int unsigned k = 0; k < Lanes; k++) begin
+        if (info_i.slot[s].lane == lane_t'(k)) begin
+          pilot_symbols_d.x[s] = x_i[k];
+          pilot_symbols_d.y[s] = y_i[k];
+        end
+      end
+    end
+  end
+
+  cpr_pipe #(
+      .Depth (StageTrig),
+      .data_t(pilot_symbols_t)
+  ) u_pilot_symbols (
+      .clk_i(clk_i),
+      .advance_i(advance_i),
+      .data_i(pilot_symbols_d),
+      .data_o(pilot_symbols)
+  );
+
+  // Stages 1 to 7: arg of every estimate
+  for (genvar k = 0; k < Lanes; k++) begin : g_lane
+    cpr_cordic u_cordic (
+        .clk_i(clk_i),
+        .advance_i(advance_i),
+        .estimate_i(estimate_i[k]),
+        .angle_o(angle[k])
+    );
+  end
+
+  // Stage 8: crossings of the negative real axis
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      logic signed [DifferenceWidth-1:0] difference;
+      if (k == 0) begin
+        difference = DifferenceWidth'(signed'(angle[k])) - DifferenceWidth'(signed'(angle_last_q));
+      end else begin
+        difference = DifferenceWidth'(signed'(angle[k])) - DifferenceWidth'(signed'(angle[k-1]));
+      end
+      if (difference < -(DifferenceWidth'(1) <<< (AngleWidth - 1))) begin
+        increment[k] = count_t'(1);
+      end else if (difference > (DifferenceWidth'(1) <<< (AngleWidth - 1))) begin
+        increment[k] = '1;
+      end else begin
+        increment[k] = '0;
+      end
+    end
+  end
+
+  // Prefix sum modulo 4, Kogge-Stone
+  always_comb begin
+    count_t [Lanes-1:0] level;
+    level = increment;
+    for (int unsigned l = 0; l < PrefixLevels; l++) begin
+      count_t [Lanes-1:0] next;
+      next = level;
+      for (int unsigned k = 1 << l; k < Lanes; k++) begin
+        next[k] = level[k] + level[k-(1<<l)];
+      end
+      level = next;
+    end
+    crossings = level;
+  end
+
+  // Cycle count, phase estimate and the index the derotation will use
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      logic signed [ThetaWidth-1:0] angle_wide;
+      // verilator lint_off UNUSEDSIGNAL
+      logic signed [ThetaWidth-1:0] angle_rounded;
+      // verilator lint_on UNUSEDSIGNAL
+      count[k] = count_last_q + crossings[k];
+      angle_wide = ThetaWidth'(signed'(angle[k]));
+      angle_rounded = angle_wide + (ThetaWidth'(1) << (RoundShift - 1));
+      theta_d[k] = {angle_wide[ThetaWidth-1-:CountWidth] + count[k], angle[k][AngleWidth-1:0]};
+      trig_index_d[k] = {
+        angle_rounded[ThetaWidth-1-:CountWidth] + count[k],
+        angle_rounded[ThetaWidth-CountWidth-1:RoundShift]
+      };
+    end
+  end
+
+  // Recursion across beats, on accepted beats only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      angle_last_q <= '0;
+      count_last_q <= '0;
+    end else if (advance_i && info_q[StageAngle-1].valid) begin
+      angle_last_q <= angle[Lanes-1];
+      count_last_q <= count[Lanes-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      trig_index_q <= trig_index_d;
+    end
+  end
+
+  cpr_pipe #(
+      .Depth (StageSlip - StageAngle),
+      .data_t(theta_t[Lanes-1:0])
+  ) u_theta (
+      .clk_i(clk_i),
+      .advance_i(advance_i),
+      .data_i(theta_d),
+      .data_o(theta_o)
+  );
+
+  // Stage 9: sine and cosine at the pilot lanes
+  for (genvar s = 0; s < Slots; s++) begin : g_trig
+    always_comb begin
+      pilot_index[s] = '0;
+      for (int unsigned k = 0; k < Lanes; k++) begin
+        if (info_q[StageTheta-1].slot[s].lane == lane_t'(k)) begin
+          pilot_index[s] = trig_index_q[k];
+        end
+      end
+    end
+
+    cpr_sincos u_sincos (
+        .index_i(pilot_index[s]),
+        .cos_o  (pilot_trig_d[s].cos),
+        .sin_o  (pilot_trig_d[s].sin)
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      pilot_trig_q <= pilot_trig_d;
+    end
+  end
+
+  // Stage 10: pilot derotation
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      pilot_x_d[s] = derotate(pilot_symbols.x[s], pilot_trig_q[s]);
+      pilot_y_d[s] = derotate(pilot_symbols.y[s], pilot_trig_q[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      pilot_x_q <= pilot_x_d;
+      pilot_y_q <= pilot_y_d;
+    end
+  end
+
+  // Stage 11: judgement and quadrants
+  cpr_slip #(
+      .Lanes(Lanes),
+      .Slots(Slots)
+  ) u_slip (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .advance_i(advance_i),
+      .valid_i(info_q[StagePilot-1].valid),
+      .slot_i(info_q[StagePilot-1].slot),
+      .pilot_x_i(pilot_x_q),
+      .pilot_y_i(pilot_y_q),
+      .quadrant_x_o(quadrant_x_o),
+      .quadrant_y_o(quadrant_y_o),
+      .slip_o(slip_o),
+      .pilot_error_x_o(pilot_error_x_o),
+      .pilot_error_y_o(pilot_error_y_o)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_latency :
+  assert property (@(posedge clk_i) StageSlip == LatencyUnwrap);
+
+  a_count_moves_only_on_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(advance_i && info_q[StageAngle-1].valid) |=> $stable(
+      angle_last_q
+  ) && $stable(
+      count_last_q
+  ));
+
+  for (genvar s = 0; s < Slots; s++) begin : g_assert
+    a_pilot_lane_in_beat :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        advance_i && info_i.valid && info_i.slot[s].valid |-> info_i.slot[s].lane < lane_t'(Lanes));
+  end
+`endif
+
 endmodule
