@@ -5,6 +5,11 @@ cpr_reset_sync.sv
 cpr_pipe.sv
 cpr_cos_table.sv
 cpr_sincos.sv
+cpr_mac.sv
+cpr_scan.sv
+cpr_cordic.sv
+cpr_slip.sv
+cpr_skid.sv
 cpr_regs.sv
 cpr_ingress.sv
 cpr_freq.sv
