@@ -1,0 +1,869 @@
+"""Transaction-level reference model of the Alterf-CPR engine, bit-true and float64."""
+import math
+from dataclasses import dataclass
+
+import numpy as np
+
+LANES = 48
+D_MAX = 16
+GAP_SLACK = 2
+LATENCY = 38
+HEAD = D_MAX + 1
+PILOT_DEPTH = 64
+BETA_DEPTH = LANES
+
+ID_VALUE = 0x4350_5201
+ADDR_ID = 0x000
+ADDR_CTRL = 0x004
+ADDR_STATUS = 0x008
+ADDR_MODE = 0x010
+ADDR_EST = 0x014
+ADDR_DELTA = 0x018
+ADDR_BETA = 0x100
+ADDR_PILOT = 0x200
+
+MODE_MASK = 0x10
+EST_MASK = 0xF1F
+DELTA_MASK = (1 << 22) - 1
+BETA_MASK = (1 << 18) - 1
+PILOT_MASK = 0xF
+EST_RESET = 8 << 8
+
+ATAN_TABLE = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5)
+
+
+def cos_table():
+    return np.array([math.floor(2047 * math.cos(2 * math.pi * i / 1024) + 0.5) for i in range(257)],
+                    dtype=np.int64)
+
+
+COS_TABLE = cos_table()
+
+
+# Integer helpers
+
+def rnd(v, s):
+    v = np.asarray(v, dtype=np.int64)
+    s = np.asarray(s, dtype=np.int64)
+    half = np.where(s > 0, np.left_shift(np.int64(1), np.maximum(s - 1, 0)), 0)
+    return (v + half) >> s
+
+
+def sat(v, width):
+    top = (1 << (width - 1)) - 1
+    return np.clip(v, -top - 1, top)
+
+
+def sat_sym(v, width):
+    top = (1 << (width - 1)) - 1
+    return np.clip(v, -top, top)
+
+
+def mulr(a, b):
+    return rnd(np.asarray(a, dtype=np.int64) * np.asarray(b, dtype=np.int64), 18)
+
+
+def trig(index):
+    index = np.asarray(index, dtype=np.int64) & 1023
+    quad = index >> 8
+    r = index & 255
+    t_r = COS_TABLE[r]
+    t_c = COS_TABLE[256 - r]
+    cos = np.select([quad == 0, quad == 1, quad == 2], [t_r, -t_c, -t_r], t_c)
+    sin = np.select([quad == 0, quad == 1, quad == 2], [t_c, t_r, -t_c], -t_r)
+    return cos, sin
+
+
+def rotate_quadrant(re, im, q):
+    """Multiplies (re, im) by (-j)^q, elementwise."""
+    q = np.asarray(q) & 3
+    out_re = np.select([q == 0, q == 1, q == 2], [re, im, -re], -im)
+    out_im = np.select([q == 0, q == 1, q == 2], [im, -re, -im], re)
+    return out_re, out_im
+
+
+def quadrant(re, im):
+    if re >= 0 and im >= 0:
+        return 0
+    if re < 0 and im >= 0:
+        return 1
+    if re < 0:
+        return 2
+    return 3
+
+
+def rot1(v, q):
+    re, im = v
+    q &= 3
+    if q == 0:
+        return re, im
+    if q == 1:
+        return im, -re
+    if q == 2:
+        return -re, -im
+    return -im, re
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+# Settings and the control path
+
+@dataclass(frozen=True)
+class Settings:
+    spacing64: int = 0
+    pilot: tuple = (0,) * PILOT_DEPTH
+    lag: int = 0
+    u_shift: int = 8
+    delta: int = 0
+    beta: tuple = (0,) * BETA_DEPTH
+
+    @property
+    def spacing(self):
+        return 64 if self.spacing64 else 32
+
+    @property
+    def lag_used(self):
+        return min(self.lag, D_MAX)
+
+    def est_key(self):
+        return (self.lag, self.u_shift, self.delta, self.beta)
+
+
+@dataclass
+class BeatRecord:
+    x: np.ndarray  # (LANES, 2) int, re and im
+    y: np.ndarray
+    frame_start: int
+    segment: int
+    near: bool
+    est: Settings
+    est_switch: bool
+    pilots: list  # (lane, value_x, value_y) in lane order
+
+
+class UncertainOutcome(Exception):
+    """Raised when the outcome of an access depends on pipeline timing the model does not know."""
+
+
+class ApbResult:
+    def __init__(self, data=0, mask=0xFFFF_FFFF, err=0):
+        self.data = data
+        self.mask = mask
+        self.err = err
+
+
+@dataclass
+class _Apply:
+    settings: Settings
+    tagged: bool = False
+    switch_seen: bool = False
+    beats_after: int = 0
+    est_next: bool = False
+
+
+class Engine:
+    """Control path: registers, APPLY, near tags, pilot counter. Collects beat records for the datapath."""
+
+    def __init__(self):
+        self.records = []
+        self.segment = -1
+        self.reset()
+
+    def reset(self):
+        self.segment += 1
+        self.shadow_mode = 0
+        self.shadow_est = EST_RESET
+        self.shadow_delta = 0
+        self.shadow_beta = [0] * BETA_DEPTH
+        self.shadow_pilot = [0] * PILOT_DEPTH
+        self.active = Settings()
+        self.est_active = Settings()
+        self.pending = None
+        self.sync = False
+        self.position = 0
+        self.first = True
+
+    # Registers
+
+    def shadow_settings(self):
+        return Settings(
+            spacing64=(self.shadow_mode >> 4) & 1,
+            pilot=tuple(self.shadow_pilot),
+            lag=self.shadow_est & 0x1F,
+            u_shift=(self.shadow_est >> 8) & 0xF,
+            delta=signed(self.shadow_delta, 22),
+            beta=tuple(self.shadow_beta),
+        )
+
+    def _pending_state(self):
+        """Returns 'none', 'pending' or 'unknown' for APPLY_PENDING as an access would see it."""
+        if self.pending is None:
+            return "none"
+        if self.pending.switch_seen:
+            return "unknown"
+        return "pending"
+
+    @staticmethod
+    def _register(addr):
+        offset = addr & 0xFFC
+        if offset in (ADDR_ID, ADDR_CTRL, ADDR_STATUS, ADDR_MODE, ADDR_EST, ADDR_DELTA):
+            return offset, None
+        if ADDR_BETA <= offset < ADDR_BETA + 4 * BETA_DEPTH:
+            return ADDR_BETA, (offset - ADDR_BETA) >> 2
+        if ADDR_PILOT <= offset < ADDR_PILOT + 4 * PILOT_DEPTH:
+            return ADDR_PILOT, (offset - ADDR_PILOT) >> 2
+        return None, None
+
+    def write(self, addr, data, strb=0xF):
+        reg, index = self._register(addr)
+        if reg is None:
+            return 1
+        if reg in (ADDR_ID, ADDR_STATUS):
+            return 0
+        state = self._pending_state()
+        if reg == ADDR_CTRL:
+            if not strb & 1:
+                return 0
+            if data & 2:
+                if state == "unknown":
+                    raise UncertainOutcome("CANCEL while the apply may be finishing")
+                if state == "pending":
+                    if self.pending.tagged:
+                        return 1
+                    self.pending = None
+                return 0
+            if data & 1:
+                if state == "unknown":
+                    raise UncertainOutcome("APPLY while the previous apply may be finishing")
+                if state == "none":
+                    self.pending = _Apply(self.shadow_settings())
+            return 0
+        if state == "unknown":
+            raise UncertainOutcome("shadow write while the apply may be finishing")
+        if state == "pending":
+            return 1
+        mask = 0
+        for lane in range(4):
+            if strb >> lane & 1:
+                mask |= 0xFF << (8 * lane)
+
+        def merge(old, field_mask):
+            return ((old & ~mask) | (data & mask)) & field_mask
+
+        if reg == ADDR_MODE:
+            self.shadow_mode = merge(self.shadow_mode, MODE_MASK)
+        elif reg == ADDR_EST:
+            self.shadow_est = merge(self.shadow_est, EST_MASK)
+        elif reg == ADDR_DELTA:
+            self.shadow_delta = merge(self.shadow_delta, DELTA_MASK)
+        elif reg == ADDR_BETA:
+            self.shadow_beta[index] = merge(self.shadow_beta[index], BETA_MASK)
+        else:
+            self.shadow_pilot[index] = merge(self.shadow_pilot[index], PILOT_MASK)
+        return 0
+
+    def read(self, addr):
+        reg, index = self._register(addr)
+        if reg is None:
+            return ApbResult(0, 0, 1)
+        if reg == ADDR_ID:
+            return ApbResult(ID_VALUE)
+        if reg == ADDR_CTRL:
+            return ApbResult(0)
+        if reg == ADDR_STATUS:
+            state = self._pending_state()
+            value = int(self.sync)
+            mask = 0xFFFF_FFFF
+            if state == "pending":
+                value |= 2 | (4 if self.pending.tagged else 0)
+            elif state == "unknown":
+                mask &= ~0x6
+            return ApbResult(value, mask)
+        if reg == ADDR_MODE:
+            return ApbResult(self.shadow_mode)
+        if reg == ADDR_EST:
+            return ApbResult(self.shadow_est)
+        if reg == ADDR_DELTA:
+            return ApbResult(self.shadow_delta)
+        if reg == ADDR_BETA:
+            return ApbResult(self.shadow_beta[index])
+        return ApbResult(self.shadow_pilot[index])
+
+    def pending_certain(self):
+        return self._pending_state() != "unknown"
+
+    # Beats
+
+    def beat(self, idle, x, y, frame_start):
+        """Accepts one beat. x and y are (LANES, 2) integer arrays of (re, im); frame_start a lane mask."""
+        near = (idle <= GAP_SLACK) and not self.first
+        self.first = False
+        fs_lane = (frame_start & -frame_start).bit_length() - 1 if frame_start else None
+
+        old_symbol = self.active
+        new_symbol = self.active
+        sym_switch_lane = None
+        est_switch = False
+        apply = self.pending
+
+        if apply is not None and apply.est_next:
+            self.est_active = apply.settings
+            est_switch = True
+            apply.est_next = False
+            apply.switch_seen = True
+        elif apply is not None and not apply.tagged:
+            if not self.sync:
+                apply.tagged = True
+                sym_switch_lane = 0
+                est_switch = True
+                apply.switch_seen = True
+            elif fs_lane is not None:
+                apply.tagged = True
+                sym_switch_lane = fs_lane
+                if fs_lane == 0:
+                    est_switch = True
+                    apply.switch_seen = True
+                else:
+                    apply.est_next = True
+            if sym_switch_lane is not None:
+                new_symbol = apply.settings
+                self.active = new_symbol
+                if est_switch:
+                    self.est_active = apply.settings
+        elif apply is not None and apply.switch_seen:
+            apply.beats_after += 1
+            if apply.beats_after >= LATENCY + 1:
+                self.pending = None
+
+        def settings_at(lane):
+            if sym_switch_lane is not None and lane >= sym_switch_lane:
+                return new_symbol
+            return old_symbol
+
+        # Pilot counter
+        pilots = []
+        limit = fs_lane if fs_lane is not None else LANES
+        if self.sync:
+            spacing = old_symbol.spacing
+            for lane in range(limit):
+                pos = self.position + lane
+                if pos % spacing == 0:
+                    entry = settings_at(lane).pilot[(pos // spacing) % PILOT_DEPTH]
+                    pilots.append((lane, entry & 3, (entry >> 2) & 3))
+        if fs_lane is not None:
+            symbol = settings_at(fs_lane)
+            spacing = symbol.spacing
+            for lane in range(fs_lane, LANES, spacing):
+                entry = symbol.pilot[((lane - fs_lane) // spacing) % PILOT_DEPTH]
+                pilots.append((lane, entry & 3, (entry >> 2) & 3))
+            self.sync = True
+            self.position = (LANES - fs_lane) % (PILOT_DEPTH * spacing)
+        elif self.sync:
+            self.position = (self.position + LANES) % (PILOT_DEPTH * old_symbol.spacing)
+
+        self.records.append(BeatRecord(
+            x=np.asarray(x, dtype=np.int64).reshape(LANES, 2),
+            y=np.asarray(y, dtype=np.int64).reshape(LANES, 2),
+            frame_start=int(frame_start),
+            segment=self.segment,
+            near=near,
+            est=self.est_active,
+            est_switch=est_switch,
+            pilots=pilots,
+        ))
+        return len(self.records) - 1
+
+
+# Shared beat arrays
+
+class _Arrays:
+    def __init__(self, records):
+        self.n = len(records)
+        self.x = np.stack([r.x for r in records]) if records else np.zeros((0, LANES, 2), np.int64)
+        self.y = np.stack([r.y for r in records]) if records else np.zeros((0, LANES, 2), np.int64)
+        self.segment = np.array([r.segment for r in records], dtype=np.int64)
+        self.near = np.array([r.near for r in records], dtype=bool)
+        self.est_switch = np.array([r.est_switch for r in records], dtype=bool)
+        self.frame_start = [r.frame_start for r in records]
+        self.delta = np.array([r.est.delta for r in records], dtype=np.int64)
+        self.u_shift = np.array([r.est.u_shift for r in records], dtype=np.int64)
+        self.lag = np.array([r.est.lag_used for r in records], dtype=np.int64)
+        self.beta = np.array([(0,) + r.est.beta for r in records], dtype=np.int64).reshape(self.n, BETA_DEPTH + 1)
+        self.pilots = [r.pilots for r in records]
+        seg_start = np.ones(self.n, dtype=bool)
+        seg_start[1:] = self.segment[1:] != self.segment[:-1]
+        self.seg_start = seg_start
+        look = np.zeros(self.n, dtype=bool)
+        if self.n > 1:
+            look[:-1] = (self.near[1:] & ~self.est_switch[1:] & ~seg_start[1:])
+        self.look_ahead = look
+        self.lane = np.arange(LANES)
+
+    def phase_accumulator(self):
+        """Phi before each beat, per reset segment, in 2^-24 turn."""
+        step = (LANES * self.delta) % (1 << 24)
+        phi = np.zeros(self.n, dtype=np.int64)
+        total = 0
+        for m in range(self.n):
+            if self.seg_start[m]:
+                total = 0
+            phi[m] = total
+            total = (total + step[m]) % (1 << 24)
+        return phi
+
+    def lag_index(self):
+        lag = self.lag[:, None]
+        d = np.where(self.look_ahead[:, None], lag, np.minimum(lag, LANES - 1 - self.lane[None, :]))
+        return d
+
+    def cycle_count(self, inc):
+        """Prefix sum of the crossing increments per reset segment."""
+        flat = inc.reshape(-1)
+        total = np.cumsum(flat)
+        seg = np.repeat(self.segment, LANES)
+        starts = np.flatnonzero(np.r_[True, seg[1:] != seg[:-1]])
+        base = np.zeros(len(flat), dtype=np.int64)
+        for i, s in enumerate(starts):
+            end = starts[i + 1] if i + 1 < len(starts) else len(flat)
+            base[s:end] = total[s - 1] if s > 0 else 0
+        return (total - base).reshape(inc.shape)
+
+    def previous_lane(self, values):
+        """Value of the previous symbol, with 0 at the start of each reset segment."""
+        flat = values.reshape(-1)
+        prev = np.zeros_like(flat)
+        prev[1:] = flat[:-1]
+        prev[np.flatnonzero(self.seg_start) * LANES] = 0
+        return prev.reshape(values.shape)
+
+
+def _agree(a, b):
+    return 16 * (a[0] * b[0] + a[1] * b[1]) >= 3 * (a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2)
+
+
+def _judge_pilots(arr, yx, yy, agree_fn, quadrant_fn, add_fn):
+    """Runs the pilot judgement in symbol order. Returns per-lane quadrants and per-beat flags."""
+    qx_lane = np.zeros((arr.n, LANES), dtype=np.int64)
+    qy_lane = np.zeros((arr.n, LANES), dtype=np.int64)
+    slip = np.zeros(arr.n, dtype=bool)
+    err_x = np.zeros(arr.n, dtype=bool)
+    err_y = np.zeros(arr.n, dtype=bool)
+    mask = np.zeros(arr.n, dtype=object)
+    qx = qy = pend_x = pend_y = 0
+    for m in range(arr.n):
+        if arr.seg_start[m]:
+            qx = qy = pend_x = pend_y = 0
+        qx_lane[m, :] = qx
+        qy_lane[m, :] = qy
+        bits = 0
+        for lane, px, py in arr.pilots[m]:
+            bits |= 1 << lane
+            a = rot1(rot1(yx(m, lane), px), qx)
+            b = rot1(rot1(yy(m, lane), py), qy)
+            r_x = quadrant_fn(a)
+            r_y = quadrant_fn(b)
+            if agree_fn(a, b):
+                r = quadrant_fn(add_fn(a, b))
+                if r:
+                    qx = (qx + r) & 3
+                    qy = (qy + r) & 3
+                    slip[m] = True
+                err_x[m] |= r_x != r
+                err_y[m] |= r_y != r
+                pend_x = pend_y = 0
+            else:
+                if r_x:
+                    err_x[m] = True
+                if r_y:
+                    err_y[m] = True
+                if r_x and r_x == pend_x:
+                    qx = (qx + r_x) & 3
+                    slip[m] = True
+                    pend_x = 0
+                else:
+                    pend_x = r_x
+                if r_y and r_y == pend_y:
+                    qy = (qy + r_y) & 3
+                    slip[m] = True
+                    pend_y = 0
+                else:
+                    pend_y = r_y
+            qx_lane[m, lane:] = qx
+            qy_lane[m, lane:] = qy
+        mask[m] = bits
+    return qx_lane, qy_lane, slip, err_x, err_y, mask
+
+
+# Bit-true datapath
+
+def bk_scan(x, b):
+    """Brent-Kung scan along the last axis. x (beats, 2, n); b (beats, 1, 49) coefficient tables."""
+    x = x.copy()
+    n = x.shape[-1]
+    levels = []
+    s = 0
+    while (1 << (s + 1)) <= n:
+        step = 1 << s
+        k = np.arange((1 << (s + 1)) - 1, n, 1 << (s + 1))
+        x[..., k] += mulr(x[..., k - step], b[..., step][..., None])
+        levels.append(s)
+        s += 1
+    for s in reversed(levels):
+        step = 1 << s
+        k = np.arange((1 << (s + 1)) + step - 1, n, 1 << (s + 1))
+        if k.size:
+            x[..., k] += mulr(x[..., k - step], b[..., step][..., None])
+    return x
+
+
+def wiener_bittrue(arr, u):
+    """Filters u (beats, 2, LANES) in units of 2^-3 U LSB. Returns S (beats, 2, LANES)."""
+    n = arr.n
+    b = arr.beta[:, None, :]
+    prefix = bk_scan(u, b)
+    suffix = bk_scan(u[..., ::-1], b)[..., ::-1]
+    head = bk_scan(u[..., HEAD - 1::-1], b)[..., ::-1]
+
+    state_before = np.zeros((n, 2), dtype=np.int64)
+    p47 = prefix[:, :, LANES - 1].tolist()
+    f = [0, 0]
+    for m in range(n):
+        if arr.seg_start[m]:
+            f = [0, 0]
+        elif arr.est_switch[m] and arr.u_shift[m] != arr.u_shift[m - 1]:
+            diff = int(arr.u_shift[m] - arr.u_shift[m - 1])
+            if diff > 0:
+                f = [(v + (1 << (diff - 1))) >> diff for v in f]
+            else:
+                f = [min(max(v << -diff, -(1 << 23)), (1 << 23) - 1) for v in f]
+        state_before[m] = f
+        b48 = int(arr.beta[m, LANES])
+        f = [min(max(((f[c] * b48 + (1 << 17)) >> 18) + p47[m][c], -(1 << 23)), (1 << 23) - 1)
+             for c in range(2)]
+    forward = sat(mulr(state_before[:, :, None], arr.beta[:, None, 1:LANES + 1]) + prefix, 24)
+
+    look = arr.look_ahead[:, None, None]
+    next_head = np.zeros_like(head)
+    next_forward = np.zeros((n, 2, D_MAX), dtype=np.int64)
+    if n > 1:
+        next_head[:-1] = head[1:]
+        next_forward[:-1] = forward[1:, :, :D_MAX]
+    next_head = np.where(look, next_head, 0)
+    next_forward = np.where(look, next_forward, 0)
+    backward = suffix + mulr(next_head[:, :, :1], arr.beta[:, None, LANES:0:-1])
+    f_ext = np.concatenate([forward, next_forward], axis=2)
+    b_ext = np.concatenate([backward, next_head], axis=2)
+
+    d = arr.lag_index()
+    idx_f = (arr.lane[None, :] + d)[:, None, :].repeat(2, axis=1)
+    f_d = np.take_along_axis(f_ext, idx_f, axis=2)
+    b_d = np.take_along_axis(b_ext, idx_f + 1, axis=2)
+    coef = np.take_along_axis(arr.beta, d + 1, axis=1)[:, None, :]
+    return forward + backward - u + mulr(f_d - b_d, coef)
+
+
+def cordic(x0, y0):
+    """Vectoring CORDIC. Returns the angle in 2^-12 turn as a signed 12-bit value."""
+    x0 = np.asarray(x0, dtype=np.int64)
+    y0 = np.asarray(y0, dtype=np.int64)
+    neg = x0 < 0
+    x = np.where(neg, -x0, x0)
+    y = np.where(neg, -y0, y0)
+    z = np.where(neg, 1 << 15, 0).astype(np.int64)
+    for i, a in enumerate(ATAN_TABLE):
+        up = y >= 0
+        x, y = np.where(up, x + (y >> i), x - (y >> i)), np.where(up, y - (x >> i), y + (x >> i))
+        z = np.where(up, z + a, z - a) & 0xFFFF
+    phi = rnd(z, 4) & 4095
+    phi = np.where(phi >= 2048, phi - 4096, phi)
+    return np.where((x0 == 0) & (y0 == 0), 0, phi)
+
+
+def run_bittrue(records, trace=False):
+    arr = _Arrays(records)
+    out = {"n": arr.n}
+    if arr.n == 0:
+        return out
+    lane = arr.lane
+
+    # Frequency derotation
+    phase = (arr.phase_accumulator()[:, None] + lane[None, :] * arr.delta[:, None]) % (1 << 24)
+    cos, sin = trig(rnd(phase, 14) & 1023)
+
+    def derotate(sym, c, s, shift):
+        re, im = sym[..., 0], sym[..., 1]
+        return rnd(re * c + im * s, shift), rnd(im * c - re * s, shift)
+
+    xr, xi = derotate(arr.x, cos, sin, 10)
+    yr, yi = derotate(arr.y, cos, sin, 10)
+
+    # Modulation removal
+    def fourth(a, b):
+        tr = rnd(a * a - b * b, 6)
+        ti = rnd(2 * a * b, 6)
+        return tr * tr - ti * ti, 2 * tr * ti
+
+    vxr, vxi = fourth(xr, xi)
+    vyr, vyi = fourth(yr, yi)
+    shift = arr.u_shift[:, None]
+    u_re = sat(rnd(-(vxr + vyr), shift), 12)
+    u_im = sat(rnd(-(vxi + vyi), shift), 12)
+    u = np.stack([u_re, u_im], axis=1) * 8
+
+    # Filter and root
+    s = wiener_bittrue(arr, u)
+    est = sat(rnd(s, 6), 20)
+    phi = cordic(est[:, 0, :], est[:, 1, :])
+    diff = phi - arr.previous_lane(phi)
+    inc = np.where(diff < -2048, 1, np.where(diff > 2048, -1, 0))
+    count = arr.cycle_count(inc) & 3
+    theta = (phi + 4096 * count) & 0x3FFF
+
+    # Final derotation
+    c2, s2 = trig(rnd(theta, 4) & 1023)
+    dxr = sat_sym(rnd(xr * c2 + xi * s2, 12), 8)
+    dxi = sat_sym(rnd(xi * c2 - xr * s2, 12), 8)
+    dyr = sat_sym(rnd(yr * c2 + yi * s2, 12), 8)
+    dyi = sat_sym(rnd(yi * c2 - yr * s2, 12), 8)
+
+    qx, qy, slip, err_x, err_y, mask = _judge_pilots(
+        arr,
+        lambda m, k: (int(dxr[m, k]), int(dxi[m, k])),
+        lambda m, k: (int(dyr[m, k]), int(dyi[m, k])),
+        _agree,
+        lambda v: quadrant(*v),
+        lambda a, b: (a[0] + b[0], a[1] + b[1]))
+
+    sxr, sxi = rotate_quadrant(dxr, dxi, qx)
+    syr, syi = rotate_quadrant(dyr, dyi, qy)
+    out.update(
+        soft_x=np.stack([sxr, sxi], axis=-1), soft_y=np.stack([syr, syi], axis=-1),
+        hard_x=(sxr < 0).astype(np.int64) | ((sxi < 0).astype(np.int64) << 1),
+        hard_y=(syr < 0).astype(np.int64) | ((syi < 0).astype(np.int64) << 1),
+        slip=slip, pilot_error_x=err_x, pilot_error_y=err_y,
+        pilot_mask=mask, frame_start=arr.frame_start, segment=arr.segment)
+    if trace:
+        out.update(u=u, s=s, est=est, phi=phi, count=count, theta=theta, look_ahead=arr.look_ahead,
+                   quadrant_x=qx, quadrant_y=qy, derot_x=np.stack([xr, xi], -1), derot_y=np.stack([yr, yi], -1))
+    return out
+
+
+# Float64 datapath
+
+def _beta_powers(beta):
+    return beta ** np.arange(LANES + 2)
+
+
+def wiener_float(arr, u, beta):
+    """Exact two-sided finite-lag filter of u (beats, LANES) complex, per-beat pole beta, same look-ahead."""
+    n = arr.n
+    prefix = np.zeros_like(u)
+    suffix = np.zeros_like(u)
+    head = np.zeros((n, HEAD), dtype=complex)
+    k = np.arange(LANES)
+    for value in np.unique(beta):
+        rows = beta == value
+        pw = _beta_powers(value)
+        diff = k[None, :] - k[:, None]
+        w_prefix = np.where(diff >= 0, pw[np.clip(diff, 0, LANES)], 0.0)
+        w_suffix = w_prefix.T
+        w_head = w_suffix[:HEAD, :HEAD]
+        prefix[rows] = u[rows] @ w_prefix
+        suffix[rows] = u[rows] @ w_suffix
+        head[rows] = u[rows, :HEAD] @ w_head
+    powers = beta[:, None] ** np.arange(LANES + 2)[None, :]
+
+    state_before = np.zeros(n, dtype=complex)
+    f = 0j
+    for m in range(n):
+        if arr.seg_start[m]:
+            f = 0j
+        state_before[m] = f
+        f = powers[m, LANES] * f + prefix[m, LANES - 1]
+    forward = powers[:, 1:LANES + 1] * state_before[:, None] + prefix
+
+    look = arr.look_ahead[:, None]
+    next_head = np.zeros_like(head)
+    next_forward = np.zeros((n, D_MAX), dtype=complex)
+    if n > 1:
+        next_head[:-1] = head[1:]
+        next_forward[:-1] = forward[1:, :D_MAX]
+    next_head = np.where(look, next_head, 0)
+    next_forward = np.where(look, next_forward, 0)
+    backward = suffix + next_head[:, :1] * powers[:, LANES:0:-1]
+    f_ext = np.concatenate([forward, next_forward], axis=1)
+    b_ext = np.concatenate([backward, next_head], axis=1)
+    d = arr.lag_index()
+    f_d = np.take_along_axis(f_ext, k[None, :] + d, axis=1)
+    b_d = np.take_along_axis(b_ext, k[None, :] + d + 1, axis=1)
+    coef = np.take_along_axis(powers, d + 1, axis=1)
+    return forward + backward - u + coef * (f_d - b_d)
+
+
+def run_float(records, x=None, y=None, beta=None, trace=False):
+    """Double-precision model. x, y optionally override the inputs (beats, LANES) complex; beta the pole."""
+    arr = _Arrays(records)
+    out = {"n": arr.n}
+    if arr.n == 0:
+        return out
+    lane = arr.lane
+    if x is None:
+        x = arr.x[..., 0] + 1j * arr.x[..., 1]
+    if y is None:
+        y = arr.y[..., 0] + 1j * arr.y[..., 1]
+    if beta is None:
+        beta = arr.beta[:, 1] / float(1 << 18)
+    else:
+        beta = np.broadcast_to(np.asarray(beta, dtype=float), (arr.n,)).copy()
+
+    phase = (arr.phase_accumulator()[:, None] + lane[None, :] * arr.delta[:, None]) % (1 << 24)
+    rot = np.exp(-2j * np.pi * phase / float(1 << 24))
+    xd = x * rot
+    yd = y * rot
+    u = -(xd ** 4 + yd ** 4)
+
+    s = wiener_float(arr, u, beta)
+    phi = np.angle(s)
+    diff = phi - arr.previous_lane(phi)
+    inc = np.where(diff < -np.pi, 1, np.where(diff > np.pi, -1, 0))
+    count = arr.cycle_count(inc)
+    theta = (phi + 2 * np.pi * count) / 4
+    back = np.exp(-1j * theta)
+    ox = xd * back
+    oy = yd * back
+
+    qx, qy, slip, err_x, err_y, mask = _judge_pilots(
+        arr,
+        lambda m, k: (ox[m, k].real, ox[m, k].imag),
+        lambda m, k: (oy[m, k].real, oy[m, k].imag),
+        _agree,
+        lambda v: quadrant(*v),
+        lambda a, b: (a[0] + b[0], a[1] + b[1]))
+    soft_x = ox * (-1j) ** qx
+    soft_y = oy * (-1j) ** qy
+    out.update(
+        soft_x=soft_x, soft_y=soft_y,
+        hard_x=(soft_x.real < 0).astype(np.int64) | ((soft_x.imag < 0).astype(np.int64) << 1),
+        hard_y=(soft_y.real < 0).astype(np.int64) | ((soft_y.imag < 0).astype(np.int64) << 1),
+        slip=slip, pilot_error_x=err_x, pilot_error_y=err_y,
+        pilot_mask=mask, frame_start=arr.frame_start, segment=arr.segment)
+    if trace:
+        out.update(u=u, s=s, phi=phi, count=count, theta=theta, look_ahead=arr.look_ahead)
+    return out
+
+
+# Beat packing
+
+def pack_in_beat(x, y, frame_start):
+    """Hex of in_beat_t. x, y (LANES, 2) integer (re, im)."""
+    def lanes_hex(sym):
+        data = (np.asarray(sym, dtype=np.int64)[::-1] & 0xFF).astype(np.uint8)
+        return data.tobytes().hex()
+    return f"{frame_start:012x}" + lanes_hex(y) + lanes_hex(x)
+
+
+def unpack_in_beat(text):
+    text = text.strip()
+    frame_start = int(text[:12], 16)
+    raw = np.frombuffer(bytes.fromhex(text[12:]), dtype=np.uint8).astype(np.int64)
+    raw = np.where(raw >= 128, raw - 256, raw).reshape(2, LANES, 2)
+    y = raw[0, ::-1]
+    x = raw[1, ::-1]
+    return x, y, frame_start
+
+
+def pack_out_beats(out):
+    """Hex lines of out_beat_t for every beat of a bit-true result."""
+    lines = []
+    for m in range(out["n"]):
+        top = int(out["slip"][m])
+        top = (top << 1) | int(out["pilot_error_y"][m])
+        top = (top << 1) | int(out["pilot_error_x"][m])
+        top = (top << LANES) | int(out["pilot_mask"][m])
+        top = (top << LANES) | int(out["frame_start"][m])
+        hard = "".join(f"{v:x}" for v in out["hard_y"][m][::-1]) + \
+            "".join(f"{v:x}" for v in out["hard_x"][m][::-1])
+        soft = (out["soft_y"][m][::-1] & 0xFF).astype(np.uint8).tobytes().hex() + \
+            (out["soft_x"][m][::-1] & 0xFF).astype(np.uint8).tobytes().hex()
+        lines.append(f"{top:025x}" + hard + soft)
+    return lines
+
+
+def unpack_out_beat(text):
+    text = text.strip()
+    top = int(text[:25], 16)
+    hard = text[25:25 + 2 * LANES]
+    soft = np.frombuffer(bytes.fromhex(text[25 + 2 * LANES:]), dtype=np.uint8).astype(np.int64)
+    soft = np.where(soft >= 128, soft - 256, soft).reshape(2, LANES, 2)
+    return {
+        "slip": (top >> (2 + 2 * LANES)) & 1,
+        "pilot_error_y": (top >> (1 + 2 * LANES)) & 1,
+        "pilot_error_x": (top >> (2 * LANES)) & 1,
+        "pilot_mask": (top >> LANES) & ((1 << LANES) - 1),
+        "frame_start": top & ((1 << LANES) - 1),
+        "hard_y": np.array([int(c, 16) for c in hard[:LANES]][::-1]),
+        "hard_x": np.array([int(c, 16) for c in hard[LANES:]][::-1]),
+        "soft_y": soft[0, ::-1],
+        "soft_x": soft[1, ::-1],
+    }
+
+
+# Stimulus files
+
+def run_stim(lines):
+    """Runs stim.txt lines through the model. Returns (engine, bit-true result, expect lines, apb checks)."""
+    engine = Engine()
+    segments = [[]]
+    checks = []
+    deferred = []
+    after_reset = False
+    for raw in lines:
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split()
+        op = parts[0]
+        if op == "B":
+            x, y, fs = unpack_in_beat(parts[2])
+            engine.beat(int(parts[1]), x, y, fs)
+            segments[-1].append(len(engine.records) - 1)
+            for item in deferred:
+                checks.append(_apb(engine, item))
+            deferred = []
+            after_reset = False
+        elif op in ("W", "R"):
+            if after_reset and op == "W":
+                if deferred:
+                    raise ValueError("more than one access between X and the next beat")
+                deferred.append(parts)
+            else:
+                checks.append(_apb(engine, parts))
+        elif op == "X":
+            engine.reset()
+            segments.append([])
+            after_reset = True
+        elif op == "E":
+            break
+        else:
+            raise ValueError(f"unparsed stimulus line: {line}")
+    out = run_bittrue(engine.records)
+    beats = pack_out_beats(out)
+    expect = []
+    for i, seg in enumerate(segments):
+        if i:
+            expect.append("X")
+        expect.extend(beats[j] for j in seg)
+    return engine, out, expect, checks
+
+
+def _apb(engine, parts):
+    addr = int(parts[1], 16)
+    data = int(parts[2], 16)
+    if parts[0] == "W":
+        err = engine.write(addr, data, int(parts[3], 16))
+        return ("W", addr, data, err, int(parts[4]))
+    result = engine.read(addr)
+    return ("R", addr, result.data, result.mask, result.err, data, int(parts[3], 16), int(parts[4]))
