@@ -1,0 +1,6 @@
+cpr_tb_pkg.sv
+cpr_tb_apb_master.sv
+cpr_tb_stream_source.sv
+cpr_tb_demapper_sink.sv
+cpr_tb_scoreboard.sv
+tb_cpr_top.sv
