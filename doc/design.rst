@@ -44,7 +44,7 @@ This section is the bit-true definition of the engine. The reference model imple
 RTL must agree with it bit for bit. ``rnd(v, s)`` is ``(v + 2^(s-1)) >> s`` for s > 0 and v for s = 0, where
 ``>>`` is an arithmetic shift (floor). ``sat(v, w)`` clips v to the signed w-bit range. ``mulr(a, b)`` is
 ``rnd(a * b, 18)`` for a signed a and an 18-bit unsigned coefficient b. Symbol n is lane k of beat m with
-n = 48 m + k. Every recursion advances only on accepted beats.
+n = 48 m + k (N m + k with N lanes). Every recursion advances only on accepted beats.
 
 Sine and cosine
 ~~~~~~~~~~~~~~~
@@ -69,7 +69,7 @@ Frequency derotation
 
 The accumulator Φ is 24 bits of a turn, 0 after reset. Δ is the 22-bit signed setting, sign-extended to 24
 bits. Beat m uses the Δ in force for it and the Φ reached before it, lane k gets the phase p = (Φ + k Δ) mod
-2^24, and after the beat Φ advances by 48 Δ mod 2^24. With index i = (rnd(p, 14)) mod 1024 and (c, s) from
+2^24, and after the beat Φ advances by LANES Δ mod 2^24. A change of Δ does not restart Φ. With index i = (rnd(p, 14)) mod 1024 and (c, s) from
 the table, each input symbol x = (xr, xi) becomes
 
 ::
@@ -77,8 +77,8 @@ the table, each input symbol x = (xr, xi) becomes
    x'r = rnd(xr c + xi s, 10)
    x'i = rnd(xi c - xr s, 10)
 
-a 10-bit signed symbol in units of half an input LSB. Its magnitude never exceeds 362, so no saturation is
-needed.
+a 10-bit signed symbol in units of half an input LSB. Each component stays within plus or minus 362, so no
+saturation is needed here, and modulation removal relies on that bound.
 
 Modulation removal (QPSK)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -125,9 +125,9 @@ beat: B(48m + k) = L(k) + β^(48-k) H'(0), where H'(i) is the backward sum over 
 
 Bit-true form. All filter values are integers in units of 2^-3 of the U LSB, the coefficient b[j] is
 ``BETA[j]`` (b[j] is β^j in units of 2^-18), and each polarization-joint component (real and imaginary) is
-filtered alike. For beat m with N = 48 lanes:
+filtered alike. For beat m with N = LANES lanes (48 in the full build, 12 in the layout build):
 
-1. Inputs: u[k] = U(48m + k) * 8.
+1. Inputs: u[k] = U(Nm + k) * 8.
 
 2. Scan: the Brent-Kung scan ``BK(x)`` of an array x of n entries runs, for s = 0, 1, ... while 2^(s+1) <= n,
    the up-sweep step x[k] += mulr(x[k - 2^s], b[2^s]) for every k = 2^(s+1) - 1 + a 2^(s+1) < n (a >= 0),
@@ -139,31 +139,31 @@ filtered alike. For beat m with N = 48 lanes:
    D_MAX]))), so H[i] = sum_{j=i..D_MAX} β^(j-i) u[j] with the scan's own rounding.
 
 4. Broadcast and loop: F[k] = sat(mulr(f, b[k + 1]) + P[k], 24) for every k, where f is the state. Then f
-   takes F[47]. The state is 0 after reset.
+   takes F[N - 1]. The state is 0 after reset.
 
 5. Look-ahead is used when beat m + 1 is near and does not carry an estimator switch. Its head scan H' and its
    F values F'[0 .. D_MAX - 1] are then taken, and for every lane k
 
    ::
 
-      B[k]  = L[k] + mulr(H'[0], b[48 - k])
-      Fd    = F[k + D]              if k + D <= 47, else F'[k + D - 48]
-      Bd    = B[k + D + 1]          if k + D + 1 <= 47, else H'[k + D + 1 - 48]
+      B[k]  = L[k] + mulr(H'[0], b[N - k])
+      Fd    = F[k + D]              if k + D <= N - 1, else F'[k + D - N]
+      Bd    = B[k + D + 1]          if k + D + 1 <= N - 1, else H'[k + D + 1 - N]
       S[k]  = F[k] + B[k] - u[k] + mulr(Fd - Bd, b[D + 1])
 
-   Without look-ahead each lane uses the lag d = min(D, 47 - k) and H' = 0:
+   Without look-ahead each lane uses the lag d = min(D, N - 1 - k) and H' = 0:
 
    ::
 
       B[k]  = L[k]
       Fd    = F[k + d]
-      Bd    = L[k + d + 1]          if k + d + 1 <= 47, else 0
+      Bd    = L[k + d + 1]          if k + d + 1 <= N - 1, else 0
       S[k]  = F[k] + B[k] - u[k] + mulr(Fd - Bd, b[d + 1])
 
 6. Output: the estimate is sat(rnd(S[k], 6), 20) for each component.
 
 D is the ``EST.LAG`` setting, limited to D_MAX. Only F saturates. Every other value fits its register for any
-coefficient table, because a scan spans at most 48 lanes. When an estimator switch changes the U shift from
+coefficient table, because a scan spans at most N lanes. The output saturation never acts with these widths. When an estimator switch changes the U shift from
 s_old to s_new, the state becomes f' = rnd(f, s_new - s_old) for a larger shift and sat(f * 2^(s_old -
 s_new), 24) for a smaller one, before the switching beat is filtered.
 
@@ -231,3 +231,65 @@ Pilots of one beat are judged in lane order, each with the quadrants left by the
 differences and quadrants are 0 after reset. The agreement test accepts two vectors within about 68 degrees of
 each other when their magnitudes are equal, so a single polarization rotated by a quarter or half turn is
 taken apart from the common slips that the sum decides.
+
+16QAM modulation removal
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In 16QAM mode the power of each derotated symbol, p = a^2 + b^2, sorts it into a ring. Symbols with p below
+``RING_INNER`` are inner, those at or above ``RING_OUTER`` are outer, and the rest are middle. Inner and
+outer symbols lie on the diagonals, so their fourth power carries the phase as in QPSK. The fourth power v of
+each symbol is computed as for QPSK and then replaced by rnd(v, ``OUTER_SHIFT``) for an outer symbol and by 0
+for a middle one, before the joint sum and the U shift. Pilots are sent at the outer-corner amplitude, so they
+count as outer symbols.
+
+The modulation is a symbol setting and switches at the frame-start lane f. The U shift is an estimator
+setting and switches only at the next beat. Lanes f to N - 1 of the switching beat therefore use the larger
+of the old and the new U shift, so that terms of the new modulation never enter the filter at a scale that
+is too large. This holds for every symbol switch at a lane above 0, whatever the modulations.
+
+16QAM slicing and differential decoding
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In 16QAM mode hard bit 2 is 1 when |soft re| > ``SLICE`` and hard bit 3 when |soft im| > ``SLICE``. Bits 1
+and 0 are the signs as for QPSK.
+
+The quadrant number of a symbol is {bit 1, bit 0 xor bit 1} of its hard decision, so the sign pairs (re, im)
+= (+, +), (-, +), (-, -) and (+, -) give 0, 1, 2 and 3. With differential decoding, bits 1 and 0 of lane k
+are replaced by the Gray bits of the difference (q(n) - q(n - 1)) mod 4, where q(n - 1) is the quadrant of
+the previous symbol of the same polarization in accepted order, whatever its lane, beat or pilot, and the Gray
+bits of a quadrant d are bit 0 = d[1] xor d[0] and bit 1 = d[1]. The previous quadrant is tracked in both
+modes and is 0 after reset. The transmitter precodes every data symbol against the symbol sent before it,
+pilots included, so the decoded pilot lanes carry no data.
+
+Frequency loop
+~~~~~~~~~~~~~~
+
+The loop measures the residual offset on the joint terms. For beat m the differential sum is
+
+::
+
+   E = sum_{k=0..N-1} U(Nm + k) conj(U(Nm + k - 1))
+
+computed exactly, where the term before lane 0 is lane N - 1 of the previous accepted beat (0 after reset).
+The beat carries signal when |Er| + |Ei| >= ``SIGNAL`` * 2^12. The arg of E, by the CORDIC of "Root and cycle
+count", uses a normalized input: with M = max(|Er|, |Ei|) and s the number of bits of M above 19 (0 when M
+< 2^19), the CORDIC starts from (Er >> s, Ei >> s) and its 16-bit angle z, read as a signed number e in units
+of 2^-16 turn, is the measurement. It is four times the residual offset per symbol, because the terms are
+fourth powers.
+
+The update of beat m is u = 0 when the loop is off or the beat has no signal, and otherwise e * 2 for GAIN =
+0, e for GAIN = 1 and rnd(e, GAIN - 1) for larger gains. This is μ e / 4 in units of 2^-24 turn with μ =
+2^-(5 + GAIN). The loop and the threshold of beat m are those in force for beat m.
+
+Each update is applied exactly K = 18 accepted beats later, so that the beat at which it lands never depends
+on gaps or stalls: Δ(m + K + 1) = Δ(m + K) + u(m), where Δ(n) is the offset used for beat n and the addition
+wraps modulo 2^22. The wrap holds Δ in [-1/8, 1/8) turn per symbol, a quarter turn wide. The fourth power
+cannot see a quarter-turn step, so a pull towards f - Rs/4 near the edge of the range lands back inside it,
+and the next pilot corrects the quadrant that is left. A beat that switches the estimator settings with
+``KEEP_DELTA`` = 0 uses ``DELTA`` instead of Δ(n - 1) + u(n - K - 1), and the updates still queued then go
+on being applied to the loaded value. After reset Δ is ``DELTA``'s reset value and no update is queued.
+
+A beat without signal also has its pilots left unjudged, so a loss of signal neither walks Δ away nor counts
+false slips. The loop is stable for μ up to about 2^-4 with this delay, so 2^-5 is the largest gain offered.
+A residual offset of f turns per symbol is pulled in when |f| < 1/8, less the noise margin of the
+measurement, and within about 40/μ beats.

@@ -72,7 +72,11 @@ Field             Type                    Meaning
 ================= ======================= ==============================================================
 
 A hard decision holds the in-phase sign in bit 0 and the quadrature sign in bit 1, each 1 when the soft value
-is negative. This is Gray mapping for QPSK. Bits 3 and 2 are zero in QPSK mode. Lane k of an output beat is
+is negative. This is Gray mapping for QPSK. In 16QAM mode bit 2 is 1 when the magnitude of the in-phase soft
+value exceeds ``QAM.SLICE`` and bit 3 likewise for the quadrature value, which gives Gray mapping per axis
+(levels -3, -1, +1, +3 become 11, 01, 00, 10 as bits 2 and 0 read from bit 2 down). Bits 3 and 2 are zero in
+QPSK mode. With differential decoding, bits 1 and 0 carry the quadrant difference instead (see the design
+document), and bits 3 and 2 are unchanged. Lane k of an output beat is
 always lane k of the input beat that produced it.
 
 Stream protocol
@@ -183,6 +187,11 @@ Offset      Name            Access Description
 0x010       ``MODE``        RW     symbol settings, shadowed
 0x014       ``EST``         RW     estimator settings, shadowed
 0x018       ``DELTA``       RW     frequency offset, shadowed (estimator group)
+0x01C       ``FREQ``        RW     frequency loop, shadowed (estimator group)
+0x020       ``RING_INNER``  RW     16QAM inner-ring threshold, shadowed (symbol group)
+0x024       ``RING_OUTER``  RW     16QAM outer-ring threshold, shadowed (symbol group)
+0x028       ``QAM``         RW     16QAM outer-ring shift and slicer threshold, shadowed (symbol group)
+0x02C       ``SIGNAL``      RW     signal threshold, shadowed (estimator group)
 0x100-0x1BC ``BETA[1..48]`` RW     filter coefficient table, shadowed (estimator group)
 0x200-0x2FC ``PILOT[0..63]`` RW    pilot table, shadowed (symbol group)
 =========== =============== ====== =============================================================
@@ -208,7 +217,8 @@ Bits  Field          Description
 0     SYNC           a frame start has been seen since reset
 1     APPLY_PENDING  an APPLY is in progress, from the write until every unit has switched
 2     APPLY_TAGGED   the pending APPLY has been tagged to a beat and can no longer be cancelled
-31:3  reserved
+3     SIGNAL         the last beat through the frequency estimator was above the signal threshold
+31:4  reserved
 ===== ============== =====================================================================
 
 ``MODE`` (symbol settings):
@@ -216,9 +226,11 @@ Bits  Field          Description
 ===== ================= ===== ===============================================================
 Bits  Field             Reset Description
 ===== ================= ===== ===============================================================
+0     MOD               0     0: QPSK, 1: 16QAM
+1     DIFF              0     1: differential decoding of the quadrant bits
 4     PILOT_SPACING     0     0: a pilot every 32 symbols, 1: every 64
 31:5, reserved
-3:0
+3:2
 ===== ================= ===== ===============================================================
 
 ``EST`` (estimator settings):
@@ -248,6 +260,38 @@ computes β from linewidth and SNR with eq. (12) of Taylor, "Phase Estimation Me
 Detection Using Digital Signal Processing" (J. Lightwave Technol., 2009), and clamps it to at most 255/256 so
 that the filter state fits its 24 bits.
 
+``FREQ`` (estimator settings):
+
+===== ========== ===== =====================================================================
+Bits  Field      Reset Description
+===== ========== ===== =====================================================================
+0     LOOP       0     1: the frequency loop updates Δ, 0: Δ is held
+6:4   GAIN       0     loop gain μ = 2^-(5 + GAIN)
+8     KEEP_DELTA 0     0: the beat that switches the estimator settings loads Δ from
+                       ``DELTA``, 1: Δ carries on from the loop
+31:9, reserved
+3:1,
+7
+===== ========== ===== =====================================================================
+
+``RING_INNER`` and ``RING_OUTER`` (symbol settings): bits 16:0 hold a threshold on the power of a
+frequency-derotated symbol, in the units of the design document, reset 5400 and 12600. They suit 16QAM levels
+of 15 and 45 input LSBs per axis.
+
+``QAM`` (symbol settings):
+
+===== ============== ===== ==================================================================
+Bits  Field          Reset Description
+===== ============== ===== ==================================================================
+2:0   OUTER_SHIFT    6     right shift of an outer-ring fourth power before the joint sum
+14:8  SLICE          30    16QAM slicer threshold on the magnitude of a soft output component
+31:15 reserved
+7:3
+===== ============== ===== ==================================================================
+
+``SIGNAL`` (estimator settings): bits 15:0 hold the signal threshold in units of 2^12 of the beat's
+differential sum, reset 16.
+
 ``PILOT[i]`` (symbol settings): bits 1:0 hold the X value and bits 3:2 the Y value of table entry i, reset 0.
 
 Settings
@@ -257,8 +301,9 @@ Software writes the shadow registers and then sets ``CTRL.APPLY``. Reads of a sh
 shadow value. The settings in use are copies held by the units, and they change only through APPLY. There are
 two groups:
 
-* symbol settings (``MODE``, ``PILOT``) switch exactly at the frame-start symbol, lane by lane,
-* estimator settings (``EST``, ``DELTA``, ``BETA``) switch at the first beat that starts at or after the
+* symbol settings (``MODE``, ``PILOT``, ``RING_INNER``, ``RING_OUTER``, ``QAM``) switch exactly at the
+  frame-start symbol, lane by lane,
+* estimator settings (``EST``, ``DELTA``, ``FREQ``, ``SIGNAL``, ``BETA``) switch at the first beat that starts at or after the
   frame-start symbol, which is the frame-start beat itself when the frame starts in lane 0, and otherwise the
   next accepted beat.
 

@@ -29,6 +29,9 @@ package cpr_pkg;
   localparam int unsigned LaneWidth = 6;
   localparam int unsigned PilotTableDepth = 64;
   localparam int unsigned HardWidth = 4;
+  localparam int unsigned RingWidth = 17;  // ring thresholds on the derotated power
+  localparam int unsigned SignalWidth = 16;  // signal threshold, in units of 2^12 of the differential sum
+  localparam int unsigned UpdateWidth = DeltaWidth;  // frequency-loop update of delta
 
   // Pipeline latency per unit, in advancing cycles
   localparam int unsigned LatencyIngress = 1;
@@ -37,6 +40,10 @@ package cpr_pkg;
   localparam int unsigned LatencyWiener = 16;
   localparam int unsigned LatencyUnwrap = 11;
   localparam int unsigned LatencyDerot = 4;
+
+  // Frequency-error estimator beside the filter, counted from the modulation-removal output
+  localparam int unsigned FreqEstSignalDelay = 3;
+  localparam int unsigned FreqEstUpdateDelay = 12;
   localparam int unsigned Latency = LatencyIngress + LatencyFreq + LatencyModrem + LatencyWiener +
       LatencyUnwrap + LatencyDerot;
 
@@ -93,20 +100,40 @@ package cpr_pkg;
   // Settings other than the beta table
   typedef struct packed {
     // symbol group
+    logic mod_16qam;
+    logic differential;
     logic pilot_spacing_64;
     pilot_entry_t [PilotTableDepth-1:0] pilot_table;
+    logic [RingWidth-1:0] ring_inner;
+    logic [RingWidth-1:0] ring_outer;
+    logic [2:0] outer_shift;
+    logic [SampleWidth-2:0] slice_threshold;
     // estimator group
     logic [4:0] lag;
     logic [3:0] u_shift;
     logic signed [DeltaWidth-1:0] delta;
+    logic loop_enable;
+    logic [2:0] loop_gain;
+    logic keep_delta;
+    logic [SignalWidth-1:0] signal_threshold;
   } settings_t;
 
   localparam settings_t SettingsReset = '{
+      mod_16qam: 1'b0,
+      differential: 1'b0,
       pilot_spacing_64: 1'b0,
       pilot_table: '0,
+      ring_inner: RingWidth'(5400),
+      ring_outer: RingWidth'(12600),
+      outer_shift: 3'd6,
+      slice_threshold: 7'd30,
       lag: 5'd0,
       u_shift: 4'd8,
-      delta: '0
+      delta: '0,
+      loop_enable: 1'b0,
+      loop_gain: 3'd0,
+      keep_delta: 1'b0,
+      signal_threshold: SignalWidth'(16)
   };
 
   // APB4 address width

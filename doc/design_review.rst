@@ -1,0 +1,126 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, and again later, by reviewers who had no part in it and who
+had only the requirements and the plan. Each finding below is a concrete failing case that held for the plan.
+The plan was changed for every one of them, and the table names the test or run that covers the fix. Where
+that test belongs to a part of the engine that is not built yet, the table says so, and the rule is already in
+the specification.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The equalizer settles Y a quarter turn from X. The fourth power cannot see it, and with one joint
+       quadrant Y stays wrong for ever.
+     - high
+     - A slip quadrant per polarization, applied after the final multiply by swapping and negating. A
+       polarization alone is corrected when the same rotation is seen at two consecutive pilots.
+     - Unit test of the slip corrector (``tb_cpr_unwrap``). The top-level test with X and Y rotated by 1, 2
+       and 3 quadrants at start and mid-stream is not written yet.
+   * - 2
+     - At Q = 9 dB a QPSK pilot is wrong about once in 200, so a rule that needs both polarizations to agree
+       misses about 1 percent of real slips at the first pilot.
+     - high
+     - The common rotation is the quadrant of the sum of the two derotated pilot vectors.
+     - Slip-injection test with at least 200 common slips at Q = 9 dB, not written yet.
+   * - 3
+     - A frequency update applied a fixed number of cycles after its beat lands on a beat that depends on the
+       gaps, so bit-true expected values cannot match, and μ = 2^-3 is unstable.
+     - high
+     - Each update is applied exactly K = 18 accepted beats later through a register queue, with μ at most
+       2^-5.
+     - The frequency loop is not built yet. Planned test: one stimulus under three gap patterns and under
+       backpressure gives identical output.
+   * - 4
+     - Look-ahead waiting counted in pipeline cycles makes a stall inside an input gap change the soft
+       values, which no model can predict.
+     - high
+     - The ingress counts idle input cycles, stalled or not, and tags a beat near when there were at most
+       GAP_SLACK. Beat m uses beat m + 1 exactly when that beat is near.
+     - ``gaps_0_to_4`` and ``gaps_stalled``, which must give identical output.
+   * - 5
+     - On all-zero input the arg is whatever the CORDIC returns, so the frequency estimate drifts and pilots
+       count false slips.
+     - high
+     - The arg of zero is 0. Below a signal threshold a beat contributes nothing to the frequency loop and its
+       pilots are not judged.
+     - ``all_zero`` covers the arg of zero in the phase path. The frequency-loop and threshold parts are not
+       built yet.
+   * - 6
+     - APPLY with no following frame start leaves every shadow write refused until reset.
+     - medium
+     - A pending APPLY can be cancelled until a beat is tagged, and while the engine is unsynchronized APPLY
+       takes effect at the next accepted beat.
+     - ``apply_rules``.
+   * - 7
+     - After an estimator-settings switch, the beat before it would look ahead into scans made with the new
+       β, and a new U shift would leave the state at the old scale.
+     - high
+     - The beat before the switch is finished without look-ahead, and the state is rescaled by the U-shift
+       difference with saturation.
+     - ``lag_sweep`` switches β, D and the U shift at a frame start in lane 20. The 16QAM half of the test is
+       not written yet.
+   * - 8
+     - With one multiply or one add per stage each scan level takes two cycles and the total latency
+       reaches 46 to 53 cycles.
+     - high
+     - A stage may be one fused multiply-add, one wide add or two CORDIC iterations. The filter takes 16
+       cycles and the engine 38.
+     - Latency checked by ``noise_free_qpsk``. Timing at 360 MHz is for the first synthesis run.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 9
+     - Y slips by half a turn while X is right. The two pilot vectors cancel, the summed decision is random,
+       and three times in four both quadrants move, which spoils X too. Recovery has no bound.
+     - high
+     - An agreement test on the two pilot vectors. When they disagree no common rotation is taken, and each
+       polarization is corrected alone at the second consecutive pilot with the same rotation.
+     - ``tb_cpr_unwrap`` (single-polarization rotations by 1, 2 and 3 quadrants). Top-level test not written
+       yet.
+   * - 10
+     - Near the edge of the range the frequency loop can settle Rs/4 away. Pilots 32 or 64 symbols apart
+       then see whole turns and every monitor looks healthy.
+     - high
+     - Δ is held modulo a quarter turn per symbol, in [-Rs/8, Rs/8), so a wrong-sign pull wraps back into
+       range and the next pilot corrects the remaining quadrant.
+     - Frequency loop not built yet. Planned: edge-of-range acquisition from Δ = 0 at 0.98 Rs/8 over many
+       seeds.
+   * - 11
+     - A switch from 16QAM to QPSK at a frame start in lane 1 applies the QPSK terms with the smaller 16QAM
+       U shift for the rest of that beat, and the filter state overflows.
+     - high
+     - From the frame-start lane to the end of that beat the larger of the old and new U shifts is used.
+     - 16QAM not built yet. Planned: 16QAM to QPSK switch at lane 1 against the model.
+   * - 12
+     - A demapper that waits for out_valid before raising out_ready deadlocks a rule that stops the pipeline
+       whenever out_ready is low.
+     - high
+     - The pipeline stops only when the two-entry output buffer is full.
+     - ``wait_valid_sink``.
+   * - 13
+     - A resynchronizing frame start at lane 8 puts pilots at lanes 0, 8 and 40, one more than
+       ceil(LANES/32) slots hold, and a slip waits 63 symbols for the next pilot.
+     - high
+     - ceil(LANES/32) + 1 pilot slots, judged in lane order.
+     - ``frame_starts``.
