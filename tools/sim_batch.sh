@@ -30,6 +30,9 @@ while read -r name _; do
     *) rc=125 ;;
   esac
   echo "$rc" >"$out/$name.rc"
+  # A row's file writes land in its own folder, so put them where the testbench meant them
+  [ ! -d "$dir/files" ] || cp -r "$dir/files/." .
+  [ ! -d "$dir/root" ] || cp -r "$dir/root/." /
   row=$((row + 1))
 done <"$list"
 
