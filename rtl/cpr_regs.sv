@@ -18,7 +18,8 @@ module cpr_regs #(
     output logic                               apply_request_o,
     input  logic                               apply_tagged_i,
     input  logic                               apply_done_i,
-    input  logic                               sync_i
+    input  logic                               sync_i,
+    input  logic                               signal_i
 );
 
   import cpr_pkg::*;
@@ -37,6 +38,11 @@ module cpr_regs #(
   localparam word_t WordMode = word_t'('h010 >> 2);
   localparam word_t WordEst = word_t'('h014 >> 2);
   localparam word_t WordDelta = word_t'('h018 >> 2);
+  localparam word_t WordFreq = word_t'('h01c >> 2);
+  localparam word_t WordRingInner = word_t'('h020 >> 2);
+  localparam word_t WordRingOuter = word_t'('h024 >> 2);
+  localparam word_t WordQam = word_t'('h028 >> 2);
+  localparam word_t WordSignal = word_t'('h02c >> 2);
   localparam word_t WordBeta = word_t'('h100 >> 2);
   localparam word_t WordPilot = word_t'('h200 >> 2);
 
@@ -46,11 +52,22 @@ module cpr_regs #(
   localparam int unsigned StatusSync = 0;
   localparam int unsigned StatusPending = 1;
   localparam int unsigned StatusTagged = 2;
+  localparam int unsigned StatusSignal = 3;
+  localparam int unsigned ModeMod = 0;
+  localparam int unsigned ModeDiff = 1;
   localparam int unsigned ModeSpacing = 4;
   localparam int unsigned EstLagLow = 0;
   localparam int unsigned EstLagWidth = 5;
   localparam int unsigned EstShiftLow = 8;
   localparam int unsigned EstShiftWidth = 4;
+  localparam int unsigned FreqLoop = 0;
+  localparam int unsigned FreqGainLow = 4;
+  localparam int unsigned FreqGainWidth = 3;
+  localparam int unsigned FreqKeepDelta = 8;
+  localparam int unsigned QamShiftLow = 0;
+  localparam int unsigned QamShiftWidth = 3;
+  localparam int unsigned QamSliceLow = 8;
+  localparam int unsigned QamSliceWidth = SampleWidth - 1;
   localparam int unsigned PilotWidth = $bits(pilot_entry_t);
 
   logic pready_q;
@@ -63,9 +80,16 @@ module cpr_regs #(
   logic hit_mode;
   logic hit_est;
   logic hit_delta;
+  logic hit_freq;
+  logic hit_ring_inner;
+  logic hit_ring_outer;
+  logic hit_qam;
+  logic hit_signal;
   logic hit_beta;
   logic hit_pilot;
   logic mapped;
+  logic shadowed_symbol;
+  logic shadowed_estimator;
   logic shadowed;
 
   logic access_phase;
@@ -110,9 +134,16 @@ module cpr_regs #(
   assign hit_mode = word == WordMode;
   assign hit_est = word == WordEst;
   assign hit_delta = word == WordDelta;
+  assign hit_freq = word == WordFreq;
+  assign hit_ring_inner = word == WordRingInner;
+  assign hit_ring_outer = word == WordRingOuter;
+  assign hit_qam = word == WordQam;
+  assign hit_signal = word == WordSignal;
   assign hit_beta = word >= WordBeta && word < WordBeta + word_t'(Lanes);
   assign hit_pilot = word >= WordPilot && word < WordPilot + word_t'(PilotTableDepth);
-  assign shadowed = hit_mode || hit_est || hit_delta || hit_beta || hit_pilot;
+  assign shadowed_symbol = hit_mode || hit_ring_inner || hit_ring_outer || hit_qam || hit_pilot;
+  assign shadowed_estimator = hit_est || hit_delta || hit_freq || hit_signal || hit_beta;
+  assign shadowed = shadowed_symbol || shadowed_estimator;
   assign mapped = shadowed || hit_id || hit_ctrl || hit_status;
 
   // Access phase
@@ -145,8 +176,11 @@ module cpr_regs #(
       read_data[StatusSync] = sync_i;
       read_data[StatusPending] = pending_q;
       read_data[StatusTagged] = tagged_q;
+      read_data[StatusSignal] = signal_i;
     end
     if (hit_mode) begin
+      read_data[ModeMod] = shadow_q.mod_16qam;
+      read_data[ModeDiff] = shadow_q.differential;
       read_data[ModeSpacing] = shadow_q.pilot_spacing_64;
     end
     if (hit_est) begin
@@ -155,6 +189,24 @@ module cpr_regs #(
     end
     if (hit_delta) begin
       read_data[DeltaWidth-1:0] = unsigned'(shadow_q.delta);
+    end
+    if (hit_freq) begin
+      read_data[FreqLoop] = shadow_q.loop_enable;
+      read_data[FreqGainLow+:FreqGainWidth] = shadow_q.loop_gain;
+      read_data[FreqKeepDelta] = shadow_q.keep_delta;
+    end
+    if (hit_ring_inner) begin
+      read_data[RingWidth-1:0] = shadow_q.ring_inner;
+    end
+    if (hit_ring_outer) begin
+      read_data[RingWidth-1:0] = shadow_q.ring_outer;
+    end
+    if (hit_qam) begin
+      read_data[QamShiftLow+:QamShiftWidth] = shadow_q.outer_shift;
+      read_data[QamSliceLow+:QamSliceWidth] = shadow_q.slice_threshold;
+    end
+    if (hit_signal) begin
+      read_data[SignalWidth-1:0] = shadow_q.signal_threshold;
     end
     for (int j = 0; j < Lanes; j++) begin
       if (hit_beta && word == WordBeta + word_t'(j)) begin
@@ -181,6 +233,8 @@ module cpr_regs #(
       shadow_q <= SettingsReset;
     end else if (shadow_write) begin
       if (hit_mode) begin
+        shadow_q.mod_16qam <= write_data[ModeMod];
+        shadow_q.differential <= write_data[ModeDiff];
         shadow_q.pilot_spacing_64 <= write_data[ModeSpacing];
       end
       if (hit_est) begin
@@ -189,6 +243,24 @@ module cpr_regs #(
       end
       if (hit_delta) begin
         shadow_q.delta <= signed'(write_data[DeltaWidth-1:0]);
+      end
+      if (hit_freq) begin
+        shadow_q.loop_enable <= write_data[FreqLoop];
+        shadow_q.loop_gain   <= write_data[FreqGainLow+:FreqGainWidth];
+        shadow_q.keep_delta  <= write_data[FreqKeepDelta];
+      end
+      if (hit_ring_inner) begin
+        shadow_q.ring_inner <= write_data[RingWidth-1:0];
+      end
+      if (hit_ring_outer) begin
+        shadow_q.ring_outer <= write_data[RingWidth-1:0];
+      end
+      if (hit_qam) begin
+        shadow_q.outer_shift <= write_data[QamShiftLow+:QamShiftWidth];
+        shadow_q.slice_threshold <= write_data[QamSliceLow+:QamSliceWidth];
+      end
+      if (hit_signal) begin
+        shadow_q.signal_threshold <= write_data[SignalWidth-1:0];
       end
       if (hit_pilot) begin
         shadow_q.pilot_table[table_index] <= write_data[PilotWidth-1:0];

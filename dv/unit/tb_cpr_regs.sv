@@ -21,11 +21,33 @@ module tb_cpr_regs #(
   localparam addr_t AddrMode = 'h010;
   localparam addr_t AddrEst = 'h014;
   localparam addr_t AddrDelta = 'h018;
+  localparam addr_t AddrFreq = 'h01c;
+  localparam addr_t AddrRingInner = 'h020;
+  localparam addr_t AddrRingOuter = 'h024;
+  localparam addr_t AddrQam = 'h028;
+  localparam addr_t AddrSignal = 'h02c;
+
+  // Writable bits and reset values of the interface document
+  localparam logic [31:0] MaskMode = 32'h0000_0013;
+  localparam logic [31:0] MaskEst = 32'h0000_0f1f;
+  localparam logic [31:0] MaskDelta = 32'h003f_ffff;
+  localparam logic [31:0] MaskFreq = 32'h0000_0171;
+  localparam logic [31:0] MaskRing = 32'h0001_ffff;
+  localparam logic [31:0] MaskQam = 32'h0000_7f07;
+  localparam logic [31:0] MaskSignal = 32'h0000_ffff;
+  localparam logic [31:0] MaskBeta = 32'h0003_ffff;
+  localparam logic [31:0] MaskPilot = 32'h0000_000f;
+  localparam logic [31:0] ResetEst = 32'h0000_0800;
+  localparam logic [31:0] ResetRingInner = 32'd5400;
+  localparam logic [31:0] ResetRingOuter = 32'd12600;
+  localparam logic [31:0] ResetQam = 32'h0000_1e06;
+  localparam logic [31:0] ResetSignal = 32'd16;
 
   localparam logic [31:0] Apply = 32'h1;
   localparam logic [31:0] Cancel = 32'h2;
   localparam logic [31:0] StatusPending = 32'h2;
   localparam logic [31:0] StatusPendingTagged = 32'h6;
+  localparam logic [31:0] StatusSignal = 32'h8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -37,6 +59,7 @@ module tb_cpr_regs #(
   logic apply_tagged = 1'b0;
   logic apply_done = 1'b0;
   logic sync = 1'b0;
+  logic signal = 1'b0;
 
   int errors = 0;
   int accesses = 0;
@@ -55,7 +78,8 @@ module tb_cpr_regs #(
       .apply_request_o(apply_request),
       .apply_tagged_i(apply_tagged),
       .apply_done_i(apply_done),
-      .sync_i(sync)
+      .sync_i(sync),
+      .signal_i(signal)
   );
 
   always #5 clk = ~clk;
@@ -130,6 +154,14 @@ module tb_cpr_regs #(
     end
   endtask
 
+  task automatic check_freq(logic loop_enable, logic [2:0] loop_gain, logic keep_delta,
+                            string what);
+    if (settings.loop_enable !== loop_enable || settings.loop_gain !== loop_gain ||
+        settings.keep_delta !== keep_delta) begin
+      fail(what);
+    end
+  endtask
+
   task automatic pulse_tagged();
     if (apply_request !== 1'b1) fail("tagging without a request");
     apply_tagged = 1'b1;
@@ -179,11 +211,23 @@ module tb_cpr_regs #(
     read_expect(AddrCtrl, 32'h0);
     read_expect(AddrStatus, 32'h0);
     read_expect(AddrMode, 32'h0);
-    read_expect(AddrEst, 32'h0000_0800);
+    read_expect(AddrEst, ResetEst);
     read_expect(AddrDelta, 32'h0);
+    read_expect(AddrFreq, 32'h0);
+    read_expect(AddrRingInner, ResetRingInner);
+    read_expect(AddrRingOuter, ResetRingOuter);
+    read_expect(AddrQam, ResetQam);
+    read_expect(AddrSignal, ResetSignal);
     for (int j = 1; j <= Lanes; j++) read_expect(beta_addr(j), 32'h0);
     for (int i = 0; i < PilotTableDepth; i++) read_expect(pilot_addr(i), 32'h0);
     if (settings !== SettingsReset) fail("settings after reset");
+    if (settings.mod_16qam !== 1'b0 || settings.differential !== 1'b0) fail("MODE after reset");
+    check_freq(1'b0, 3'd0, 1'b0, "FREQ after reset");
+    if (settings.ring_inner !== 17'd5400 || settings.ring_outer !== 17'd12600)
+      fail("ring thresholds after reset");
+    if (settings.outer_shift !== 3'd6 || settings.slice_threshold !== 7'd30)
+      fail("QAM after reset");
+    if (settings.signal_threshold !== 16'd16) fail("SIGNAL after reset");
     if (beta !== '0) fail("beta after reset");
     if (apply_request !== 1'b0) fail("request after reset");
   endtask
@@ -191,13 +235,22 @@ module tb_cpr_regs #(
   task automatic read_write();
     sync = 1'b1;
     read_expect(AddrStatus, 32'h1);
+    signal = 1'b1;
+    read_expect(AddrStatus, 32'h1 | StatusSignal);
     sync = 1'b0;
+    read_expect(AddrStatus, StatusSignal);
+    write_expect(AddrStatus, 32'h0, 1'b0);
+    read_expect(AddrStatus, StatusSignal);
+    signal = 1'b0;
     read_expect(AddrStatus, 32'h0);
 
     // Reserved bits read as zero
     write_expect(AddrMode, 32'hffff_ffff, 1'b0);
-    read_expect(AddrMode, 32'h0000_0010);
-    if (settings.pilot_spacing_64 !== 1'b1) fail("MODE.PILOT_SPACING");
+    read_expect(AddrMode, MaskMode);
+    if (settings.pilot_spacing_64 !== 1'b1 || settings.mod_16qam !== 1'b1 ||
+        settings.differential !== 1'b1) begin
+      fail("MODE fields");
+    end
     write_expect(AddrEst, 32'hffff_ffff, 1'b0);
     read_expect(AddrEst, 32'h0000_0f1f);
     if (settings.lag !== 5'd31 || settings.u_shift !== 4'd15) fail("EST fields");
@@ -208,6 +261,51 @@ module tb_cpr_regs #(
     read_expect(beta_addr(1), 32'h0003_ffff);
     write_expect(pilot_addr(63), 32'hffff_ffff, 1'b0);
     read_expect(pilot_addr(63), 32'h0000_000f);
+    write_expect(AddrFreq, 32'hffff_ffff, 1'b0);
+    read_expect(AddrFreq, MaskFreq);
+    check_freq(1'b1, 3'd7, 1'b1, "FREQ fields");
+    write_expect(AddrRingInner, 32'hffff_ffff, 1'b0);
+    read_expect(AddrRingInner, MaskRing);
+    write_expect(AddrRingOuter, 32'hffff_ffff, 1'b0);
+    read_expect(AddrRingOuter, MaskRing);
+    if (settings.ring_inner !== 17'h1_ffff || settings.ring_outer !== 17'h1_ffff)
+      fail("ring threshold fields");
+    write_expect(AddrQam, 32'hffff_ffff, 1'b0);
+    read_expect(AddrQam, MaskQam);
+    if (settings.outer_shift !== 3'd7 || settings.slice_threshold !== 7'h7f) fail("QAM fields");
+    write_expect(AddrSignal, 32'hffff_ffff, 1'b0);
+    read_expect(AddrSignal, MaskSignal);
+    if (settings.signal_threshold !== 16'hffff) fail("SIGNAL field");
+
+    // Each field on its own, with neighbours clear
+    write_expect(AddrMode, 32'h0000_0001, 1'b0);
+    if (settings.mod_16qam !== 1'b1 || settings.differential !== 1'b0 ||
+        settings.pilot_spacing_64 !== 1'b0) begin
+      fail("MODE.MOD alone");
+    end
+    write_expect(AddrMode, 32'h0000_0002, 1'b0);
+    if (settings.mod_16qam !== 1'b0 || settings.differential !== 1'b1 ||
+        settings.pilot_spacing_64 !== 1'b0) begin
+      fail("MODE.DIFF alone");
+    end
+    write_expect(AddrFreq, 32'h0000_0050, 1'b0);
+    read_expect(AddrFreq, 32'h0000_0050);
+    check_freq(1'b0, 3'd5, 1'b0, "FREQ.GAIN alone");
+    write_expect(AddrFreq, 32'h0000_0101, 1'b0);
+    check_freq(1'b1, 3'd0, 1'b1, "FREQ.LOOP and KEEP_DELTA");
+    write_expect(AddrRingInner, 32'h0001_2345, 1'b0);
+    write_expect(AddrRingOuter, 32'h0000_abcd, 1'b0);
+    read_expect(AddrRingInner, 32'h0001_2345);
+    read_expect(AddrRingOuter, 32'h0000_abcd);
+    if (settings.ring_inner !== 17'h1_2345 || settings.ring_outer !== 17'h0_abcd)
+      fail("ring thresholds swapped or truncated");
+    write_expect(AddrQam, 32'h0000_5a03, 1'b0);
+    read_expect(AddrQam, 32'h0000_5a03);
+    if (settings.outer_shift !== 3'd3 || settings.slice_threshold !== 7'h5a)
+      fail("QAM fields apart");
+    write_expect(AddrSignal, 32'h0000_beef, 1'b0);
+    read_expect(AddrSignal, 32'h0000_beef);
+    if (settings.signal_threshold !== 16'hbeef) fail("SIGNAL value");
 
     // Distinct values in every table entry
     for (int j = 1; j <= Lanes; j++) write_expect(beta_addr(j), 32'(1000 * j + 7), 1'b0);
@@ -226,7 +324,8 @@ module tb_cpr_regs #(
     end
 
     // The two low address bits are ignored
-    read_expect(AddrMode | 'h3, 32'h0000_0010);
+    read_expect(AddrMode | 'h3, 32'h0000_0002);
+    read_expect(AddrSignal | 'h1, 32'h0000_beef);
 
     // ID and STATUS ignore writes, CTRL reads zero
     write_expect(AddrId, 32'h0, 1'b0);
@@ -257,8 +356,9 @@ module tb_cpr_regs #(
     write_expect(beta_addr(2), 32'h0002_0000, 1'b0, 4'b0100);
     read_expect(beta_addr(2), 32'h0002_2345);
 
+    write_expect(AddrMode, 32'hffff_ffff, 1'b0);
     write_expect(AddrMode, 32'h0, 1'b0, 4'b1110);
-    read_expect(AddrMode, 32'h0000_0010);
+    read_expect(AddrMode, MaskMode);
     write_expect(AddrMode, 32'h0, 1'b0, 4'b0001);
     read_expect(AddrMode, 32'h0);
 
@@ -266,6 +366,43 @@ module tb_cpr_regs #(
     read_expect(pilot_addr(5), 32'h0000_0009);
     write_expect(pilot_addr(5), 32'h0000_0006, 1'b0, 4'b1110);
     read_expect(pilot_addr(5), 32'h0000_0009);
+
+    // Every byte lane of every shadowed register on its own
+    byte_lanes(AddrMode, MaskMode);
+    byte_lanes(AddrEst, MaskEst);
+    byte_lanes(AddrDelta, MaskDelta);
+    byte_lanes(AddrFreq, MaskFreq);
+    byte_lanes(AddrRingInner, MaskRing);
+    byte_lanes(AddrRingOuter, MaskRing);
+    byte_lanes(AddrQam, MaskQam);
+    byte_lanes(AddrSignal, MaskSignal);
+    byte_lanes(beta_addr(Lanes), MaskBeta);
+    byte_lanes(pilot_addr(17), MaskPilot);
+    write_expect(beta_addr(Lanes), 32'(1000 * Lanes + 7), 1'b0);
+    write_expect(pilot_addr(17), 32'((17 * 7 + 3) % 16), 1'b0);
+  endtask
+
+  // Sets and then clears one byte lane at a time, and leaves the register at zero
+  task automatic byte_lanes(addr_t addr, logic [31:0] mask);
+    logic [31:0] expected;
+    write_expect(addr, 32'h0, 1'b0);
+    read_expect(addr, 32'h0);
+    expected = '0;
+    for (int b = 0; b < 4; b++) begin
+      write_expect(addr, 32'hffff_ffff, 1'b0, 4'(1 << b));
+      expected[8*b+:8] = mask[8*b+:8];
+      read_expect(addr, expected);
+    end
+    for (int b = 0; b < 4; b++) begin
+      write_expect(addr, 32'h0, 1'b0, 4'(1 << b));
+      expected[8*b+:8] = '0;
+      read_expect(addr, expected);
+    end
+    write_expect(addr, 32'ha5c3_5a3c, 1'b0, 4'b1001);
+    read_expect(addr, 32'ha500_003c & mask);
+    write_expect(addr, 32'h5a3c_a5c3, 1'b0, 4'b0110);
+    read_expect(addr, 32'ha53c_a53c & mask);
+    write_expect(addr, 32'h0, 1'b0);
   endtask
 
   task automatic unmapped();
@@ -274,8 +411,10 @@ module tb_cpr_regs #(
     coef_t [Lanes-1:0] beta_before;
     holes = '{
         'h00c,
-        'h01c,
-        'h020,
+        'h030,
+        'h034,
+        'h03c,
+        'h040,
         'h0fc,
         beta_addr(Lanes + 1),
         'h1bc,
@@ -303,8 +442,27 @@ module tb_cpr_regs #(
     settings_t settings_before;
     coef_t [Lanes-1:0] beta_before;
 
+    // CTRL writes without the APPLY bit start nothing
+    write_expect(AddrCtrl, 32'h0, 1'b0);
+    read_expect(AddrStatus, 32'h0);
+    if (apply_request !== 1'b0) fail("CTRL = 0 started an APPLY");
+    write_expect(AddrCtrl, 32'hffff_fffc, 1'b0);
+    read_expect(AddrStatus, 32'h0);
+    if (apply_request !== 1'b0) fail("unused CTRL bits started an APPLY");
+    write_expect(AddrCtrl, 32'h0000_0100, 1'b0, 4'b0011);
+    read_expect(AddrStatus, 32'h0);
+    if (apply_request !== 1'b0) fail("CTRL bit 8 started an APPLY");
+    write_expect(AddrCtrl, 32'hffff_fffe, 1'b0);
+    read_expect(AddrStatus, 32'h0);
+    if (apply_request !== 1'b0) fail("CTRL with CANCEL and unused bits started an APPLY");
+
     // APPLY, shadow writes refused, APPLY again has no effect, CANCEL withdraws
     write_expect(AddrMode, 32'h10, 1'b0);
+    write_expect(AddrFreq, 32'h171, 1'b0);
+    write_expect(AddrRingInner, 32'h0001_1111, 1'b0);
+    write_expect(AddrRingOuter, 32'h0001_2222, 1'b0);
+    write_expect(AddrQam, 32'h0000_3305, 1'b0);
+    write_expect(AddrSignal, 32'h0000_4444, 1'b0);
     write_expect(AddrCtrl, Apply, 1'b0);
     if (apply_request !== 1'b1) fail("no request after APPLY");
     read_expect(AddrStatus, StatusPending);
@@ -313,6 +471,13 @@ module tb_cpr_regs #(
     write_expect(AddrMode, 32'h0, 1'b1);
     write_expect(AddrEst, 32'h0, 1'b1);
     write_expect(AddrDelta, 32'h0, 1'b1);
+    write_expect(AddrFreq, 32'h0, 1'b1);
+    write_expect(AddrRingInner, 32'h0, 1'b1);
+    write_expect(AddrRingOuter, 32'h0, 1'b1);
+    write_expect(AddrQam, 32'h0, 1'b1);
+    write_expect(AddrSignal, 32'h0, 1'b1);
+    write_expect(AddrSignal, 32'h0, 1'b1, 4'b0001);
+    write_expect(AddrQam, 32'h0, 1'b1, 4'b0010);
     write_expect(beta_addr(1), 32'h0, 1'b1);
     write_expect(beta_addr(Lanes), 32'h0, 1'b1);
     write_expect(pilot_addr(0), 32'h0, 1'b1);
@@ -320,8 +485,20 @@ module tb_cpr_regs #(
     if (settings !== settings_before || beta !== beta_before)
       fail("refused write changed a setting");
     read_expect(AddrMode, 32'h10);
+    read_expect(AddrFreq, 32'h171);
+    read_expect(AddrRingInner, 32'h0001_1111);
+    read_expect(AddrRingOuter, 32'h0001_2222);
+    read_expect(AddrQam, 32'h0000_3305);
+    read_expect(AddrSignal, 32'h0000_4444);
     write_expect(AddrCtrl, Apply, 1'b0);
     read_expect(AddrStatus, StatusPending);
+
+    // Action bits clear or unused bits alone neither cancel nor restart
+    write_expect(AddrCtrl, 32'h0, 1'b0);
+    read_expect(AddrStatus, StatusPending);
+    write_expect(AddrCtrl, 32'hffff_fffc, 1'b0);
+    read_expect(AddrStatus, StatusPending);
+    if (apply_request !== 1'b1) fail("unused CTRL bits withdrew the request");
     write_expect(AddrCtrl, Cancel, 1'b0);
     read_expect(AddrStatus, 32'h0);
     if (apply_request !== 1'b0) fail("request after CANCEL");
@@ -336,6 +513,14 @@ module tb_cpr_regs #(
     read_expect(AddrStatus, StatusPendingTagged);
     write_expect(AddrCtrl, Apply, 1'b0);
     write_expect(AddrMode, 32'h10, 1'b1);
+    write_expect(AddrFreq, 32'h0, 1'b1);
+    write_expect(AddrRingInner, 32'h0, 1'b1);
+    write_expect(AddrRingOuter, 32'h0, 1'b1);
+    write_expect(AddrQam, 32'h0, 1'b1);
+    write_expect(AddrSignal, 32'h0, 1'b1);
+    read_expect(AddrSignal, 32'h0000_4444);
+    write_expect(AddrCtrl, 32'h0, 1'b0);
+    read_expect(AddrStatus, StatusPendingTagged);
     // without PSTRB[0] the action bits do nothing
     write_expect(AddrCtrl, Cancel, 1'b0, 4'b1110);
     read_expect(AddrStatus, StatusPendingTagged);
@@ -343,6 +528,8 @@ module tb_cpr_regs #(
     read_expect(AddrStatus, 32'h0);
     if (apply_request !== 1'b0) fail("request after done");
     write_expect(AddrMode, 32'h10, 1'b0);
+    write_expect(AddrSignal, 32'h0000_0020, 1'b0);
+    read_expect(AddrSignal, 32'h0000_0020);
 
     // CANCEL in the cycle of the tagging beat loses
     write_expect(AddrCtrl, Apply, 1'b0);
