@@ -1,4 +1,4 @@
-// Unit testbench of cpr_modrem against vectors from freq_modrem_vectors.py
+// Unit testbench of cpr_modrem against vectors from modrem_vectors.py
 `include "cpr_typedef.svh"
 
 module tb_cpr_modrem;
@@ -45,13 +45,21 @@ module tb_cpr_modrem;
     forever #5 clk = ~clk;
   end
 
-  // Random sideband bits, to see them come out unchanged
+  // Random sideband and settings bits, to see them come out unchanged or ignored
   function automatic info_t random_info();
     info_t info;
     for (int bit_index = 0; bit_index < $bits(info_t); bit_index++) begin
       info[bit_index] = 1'($urandom);
     end
     return info;
+  endfunction
+
+  function automatic settings_t random_settings();
+    settings_t value;
+    for (int bit_index = 0; bit_index < $bits(settings_t); bit_index++) begin
+      value[bit_index] = 1'($urandom);
+    end
+    return value;
   endfunction
 
   initial begin
@@ -65,8 +73,14 @@ module tb_cpr_modrem;
     logic [3:0] reset_flag;
     logic [3:0] advance_flag;
     logic [3:0] valid_flag;
-    logic [3:0] switch_flag;
+    logic [3:0] est_switch_flag;
+    logic [3:0] sym_switch_flag;
+    lane_t switch_lane;
     logic [3:0] u_shift;
+    logic [3:0] mod_16qam;
+    logic [RingWidth-1:0] ring_inner;
+    logic [RingWidth-1:0] ring_outer;
+    logic [3:0] outer_shift;
     symbol_beat_t x_next;
     symbol_beat_t y_next;
     term_beat_t term_expected;
@@ -84,8 +98,8 @@ module tb_cpr_modrem;
       $fatal(1, "cannot open vectors in %s", vector_dir);
     end
 
-    // Reset
-    rst_n = 1'b0;
+    // Reset, with a falling edge that an event-driven start at 0 would miss
+    rst_n = 1'b1;
     advance = 1'b0;
     settings = SettingsReset;
     info_in = '0;
@@ -94,6 +108,7 @@ module tb_cpr_modrem;
     for (int stage = 0; stage < Latency; stage++) begin
       info_model[stage] = '0;
     end
+    #1 rst_n = 1'b0;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
 
@@ -103,19 +118,25 @@ module tb_cpr_modrem;
     )) begin
       fields = $fscanf(
           stimulus_file,
-          "%h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           reset_flag,
           advance_flag,
           valid_flag,
-          switch_flag,
+          est_switch_flag,
+          sym_switch_flag,
+          switch_lane,
           u_shift,
+          mod_16qam,
+          ring_inner,
+          ring_outer,
+          outer_shift,
           x_next,
           y_next
       );
       if (fields <= 0) begin
         break;
       end
-      if (fields != 7) begin
+      if (fields != 13) begin
         $fatal(1, "stimulus line %0d has %0d fields", cycles + 1, fields);
       end
       @(negedge clk);
@@ -123,11 +144,17 @@ module tb_cpr_modrem;
 
       rst_n = !reset_flag[0];
       advance = advance_flag[0];
-      settings = SettingsReset;
+      settings = random_settings();
       settings.u_shift = u_shift;
+      settings.mod_16qam = mod_16qam[0];
+      settings.ring_inner = ring_inner;
+      settings.ring_outer = ring_outer;
+      settings.outer_shift = outer_shift[2:0];
       info_in = random_info();
       info_in.valid = valid_flag[0];
-      info_in.est_switch = switch_flag[0];
+      info_in.est_switch = est_switch_flag[0];
+      info_in.sym_switch = sym_switch_flag[0];
+      info_in.sym_switch_lane = switch_lane;
       x_in = x_next;
       y_in = y_next;
 
@@ -186,8 +213,8 @@ module tb_cpr_modrem;
     $fclose(expected_file);
 
     if (errors == 0) begin
-      $display("TEST PASSED tb_cpr_modrem: %0d lanes, %0d cycles, %0d beats checked", Lanes, cycles,
-               checked);
+      $display("TEST PASSED tb_cpr_modrem: %0d lanes, %0d cycles, %0d beats checked", Lanes,
+               cycles, checked);
     end else begin
       $fatal(1, "TEST FAILED tb_cpr_modrem: %0d errors, %0d beats checked", errors, checked);
     end
