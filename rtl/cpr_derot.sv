@@ -1,9 +1,10 @@
 // Final derotation, slicer and output buffer
 //
 // Each symbol is turned back by its lane's phase estimate in three stages: sine and cosine, one complex
-// multiply, then saturation, the slip quadrant of its polarization and the slicer. The finished beat goes
-// into a two-entry buffer towards the demapper. We ask for a stall whenever that buffer will be full at
-// the end of the cycle, so the stalled pipeline never offers a beat it cannot take.
+// multiply, then saturation, the slip quadrant of its polarization, the slicer and the differential
+// decoder. The symbol settings switch at the tagged lane of the third stage. The finished beat goes into a
+// two-entry buffer towards the demapper. We ask for a stall whenever that buffer will be full at the end of
+// the cycle, so the stalled pipeline never offers a beat it cannot take.
 module cpr_derot #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t,
@@ -40,6 +41,7 @@ module cpr_derot #(
   localparam int unsigned Stages = 3;
 
   typedef logic signed [TrigWidth-1:0] trig_t;
+  typedef logic [SampleWidth-2:0] magnitude_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [RoundedWidth-1:0] rounded_t;
   typedef struct packed {
@@ -51,6 +53,23 @@ module cpr_derot #(
     quadrant_t [Lanes-1:0] x;
     quadrant_t [Lanes-1:0] y;
   } quadrant_pair_t;
+
+  typedef struct packed {
+    logic mod_16qam;
+    logic differential;
+    magnitude_t slice_threshold;
+  } symbol_settings_t;
+
+  typedef struct packed {
+    logic  sym_switch;
+    lane_t lane;
+  } switch_t;
+
+  localparam symbol_settings_t SymbolSettingsReset = '{
+      mod_16qam: SettingsReset.mod_16qam,
+      differential: SettingsReset.differential,
+      slice_threshold: SettingsReset.slice_threshold
+  };
 
   typedef struct packed {
     logic slip;
@@ -97,13 +116,38 @@ module cpr_derot #(
     endcase
   endfunction
 
-  // QPSK slicer, the sign bits
-  function automatic hard_t slice(cplx8_t value);
-    return hard_t'({value.im[SampleWidth-1], value.re[SampleWidth-1]});
+  // Never sees -128, because the saturation is symmetric
+  function automatic magnitude_t magnitude(sample_t value);
+    return magnitude_t'(value[SampleWidth-1] ? -value : value);
+  endfunction
+
+  function automatic quadrant_t quadrant_of(cplx8_t value);
+    logic re_negative;
+    logic im_negative;
+    re_negative = value.re[SampleWidth-1];
+    im_negative = value.im[SampleWidth-1];
+    return {im_negative, re_negative ^ im_negative};
+  endfunction
+
+  // Signs, 16QAM levels and the Gray-coded quadrant difference
+  function automatic hard_t slice(cplx8_t value, quadrant_t previous, symbol_settings_t set);
+    hard_t hard;
+    quadrant_t difference;
+    hard[0] = value.re[SampleWidth-1];
+    hard[1] = value.im[SampleWidth-1];
+    hard[2] = set.mod_16qam && (magnitude(value.re) > set.slice_threshold);
+    hard[3] = set.mod_16qam && (magnitude(value.im) > set.slice_threshold);
+    if (set.differential) begin
+      difference = quadrant_of(value) - previous;
+      hard[0] = difference[1] ^ difference[0];
+      hard[1] = difference[1];
+    end
+    return hard;
   endfunction
 
   logic [Stages-1:0] valid_q;
   logic [Stages-1:0] est_switch_q;
+  switch_t [Stages-2:0] switch_q;
 
   flags_t flags_in;
   flags_t flags_late;
@@ -120,14 +164,25 @@ module cpr_derot #(
   cplx_rounded_t [Lanes-1:0] rotated_x_q;
   cplx_rounded_t [Lanes-1:0] rotated_y_q;
 
+  logic settings_switch;
+  symbol_settings_t settings_shadow;
+  symbol_settings_t settings_q;
+  symbol_settings_t [Lanes-1:0] lane_settings;
+
+  cplx8_t [Lanes-1:0] soft_x;
+  cplx8_t [Lanes-1:0] soft_y;
+  quadrant_t [Lanes-1:0] sign_quadrant_x;
+  quadrant_t [Lanes-1:0] sign_quadrant_y;
+  quadrant_t last_quadrant_x_q;
+  quadrant_t last_quadrant_y_q;
+
   out_beat_t beat_d;
   out_beat_t beat_q;
 
   logic push;
   logic push_ready;
 
-  // The sideband beyond the flags, masks and switch tag serves upstream units only, and the QPSK
-  // slicer reads no setting, so both inputs are consumed here to keep lint quiet.
+  // The rest of the sideband and the settings serve upstream units only
   logic unused_inputs;
   assign unused_inputs = ^{info_i, settings_i};
 
@@ -136,9 +191,17 @@ module cpr_derot #(
     if (!rst_ni) begin
       valid_q <= '0;
       est_switch_q <= '0;
+      switch_q <= '0;
     end else if (advance_i) begin
       valid_q <= {valid_q[Stages-2:0], info_i.valid};
       est_switch_q <= {est_switch_q[Stages-2:0], info_i.est_switch};
+      switch_q[0] <= '{
+          sym_switch: info_i.valid && info_i.sym_switch,
+          lane: info_i.sym_switch_lane
+      };
+      for (int stage = 1; stage < Stages - 1; stage++) begin
+        switch_q[stage] <= switch_q[stage-1];
+      end
     end
   end
 
@@ -207,7 +270,56 @@ module cpr_derot #(
     end
   end
 
-  // Stage 3: saturation, slip quadrant and slicer
+  // Stage 3: symbol settings per lane
+  // The shadow settings hold still until the switching beat has left this unit, so we read them only
+  // here rather than carry a copy down the first two stages.
+  assign settings_switch = valid_q[Stages-2] && switch_q[Stages-2].sym_switch;
+  assign settings_shadow = '{
+          mod_16qam: settings_i.mod_16qam,
+          differential: settings_i.differential,
+          slice_threshold: settings_i.slice_threshold
+      };
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (settings_switch && lane_t'(lane) >= switch_q[Stages-2].lane) begin
+        lane_settings[lane] = settings_shadow;
+      end else begin
+        lane_settings[lane] = settings_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settings_q <= SymbolSettingsReset;
+    end else if (advance_i && settings_switch) begin
+      settings_q <= settings_shadow;
+    end
+  end
+
+  // Stage 3: saturation and slip quadrant
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      soft_x[lane] = rotate(limit(rotated_x_q[lane]), quadrant_late.x[lane]);
+      soft_y[lane] = rotate(limit(rotated_y_q[lane]), quadrant_late.y[lane]);
+      sign_quadrant_x[lane] = quadrant_of(soft_x[lane]);
+      sign_quadrant_y[lane] = quadrant_of(soft_y[lane]);
+    end
+  end
+
+  // Last quadrant of each polarization
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_quadrant_x_q <= '0;
+      last_quadrant_y_q <= '0;
+    end else if (advance_i && valid_q[Stages-2]) begin
+      last_quadrant_x_q <= sign_quadrant_x[Lanes-1];
+      last_quadrant_y_q <= sign_quadrant_y[Lanes-1];
+    end
+  end
+
+  // Stage 3: slicer and differential decoder
   always_comb begin
     beat_d = '0;
     beat_d.slip = flags_late.slip;
@@ -215,11 +327,13 @@ module cpr_derot #(
     beat_d.pilot_error_x = flags_late.pilot_error_x;
     beat_d.pilot_mask = flags_late.pilot_mask;
     beat_d.frame_start = flags_late.frame_start;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      beat_d.soft_x[lane] = rotate(limit(rotated_x_q[lane]), quadrant_late.x[lane]);
-      beat_d.soft_y[lane] = rotate(limit(rotated_y_q[lane]), quadrant_late.y[lane]);
-      beat_d.hard_x[lane] = slice(beat_d.soft_x[lane]);
-      beat_d.hard_y[lane] = slice(beat_d.soft_y[lane]);
+    beat_d.soft_x = soft_x;
+    beat_d.soft_y = soft_y;
+    beat_d.hard_x[0] = slice(soft_x[0], last_quadrant_x_q, lane_settings[0]);
+    beat_d.hard_y[0] = slice(soft_y[0], last_quadrant_y_q, lane_settings[0]);
+    for (int lane = 1; lane < Lanes; lane++) begin
+      beat_d.hard_x[lane] = slice(soft_x[lane], sign_quadrant_x[lane-1], lane_settings[lane]);
+      beat_d.hard_y[lane] = slice(soft_y[lane], sign_quadrant_y[lane-1], lane_settings[lane]);
     end
   end
 
@@ -256,6 +370,12 @@ module cpr_derot #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !push_ready |-> !advance_i);
   a_apply_done_on_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_done_o |-> push);
+  a_switch_lane_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i && info_i.valid && info_i.sym_switch |-> int'(info_i.sym_switch_lane) < Lanes);
+  a_switch_only_when_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      switch_q[Stages-2].sym_switch |-> valid_q[Stages-2]);
 `endif
 
 endmodule

@@ -32,6 +32,15 @@ module tb_cpr_derot;
   } flags_t;
 
   typedef struct packed {
+    logic sym_switch;
+    lane_t lane;
+    logic mod_16qam;
+    logic differential;
+    logic [SampleWidth-2:0] slice_threshold;
+  } switch_t;
+
+  typedef struct packed {
+    switch_t switch_tag;
     flags_t flags;
     logic [Lanes-1:0] pilot_mask;
     logic [Lanes-1:0] frame_start;
@@ -50,7 +59,7 @@ module tb_cpr_derot;
   } sink_e;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic stall_q;
   logic advance;
 
@@ -118,6 +127,7 @@ module tb_cpr_derot;
     int fd;
     int fields;
     int unsigned expected_count;
+    logic [$bits(switch_t)-1:0] switch_tag;
     logic [3:0] flags;
     logic [Lanes-1:0] pilot_mask;
     logic [Lanes-1:0] frame_start;
@@ -136,7 +146,8 @@ module tb_cpr_derot;
     )) begin
       fields = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h\n",
+          switch_tag,
           flags,
           pilot_mask,
           frame_start,
@@ -146,12 +157,12 @@ module tb_cpr_derot;
           y,
           x
       );
-      if (fields == 8) begin
+      if (fields == 9) begin
         if (stimulus_count == MaxItems) $fatal(1, "too many stimulus lines");
         stimulus[
         stimulus_count++
         ] = {
-          flags, pilot_mask, frame_start, quadrant_y, quadrant_x, theta, y, x
+          switch_tag, flags, pilot_mask, frame_start, quadrant_y, quadrant_x, theta, y, x
         };
       end else if (fields > 0 || !$feof(fd)) begin
         $fatal(1, "unparsed stimulus line %0d", stimulus_count + 1);
@@ -181,6 +192,9 @@ module tb_cpr_derot;
     end
   endtask
 
+  // Reference of the timing: item index per stage register, -1 for a bubble
+  int pipe[Stages];
+
   // Inputs, from an item or from noise
   function automatic item_t noise();
     item_t item;
@@ -190,12 +204,47 @@ module tb_cpr_derot;
     return item;
   endfunction
 
-  task automatic drive(input item_t item, input logic valid);
+  // The shadow settings hold still while a switching beat is between the input and the third stage, and
+  // are noise otherwise, so that a read at any other time shows up as a mismatch.
+  function automatic settings_t shadow_settings(input item_t item, input logic from_stimulus);
+    settings_t value;
+    switch_t held;
+    int holders;
+    for (int unsigned b = 0; b < $bits(settings_t); b += 32) begin
+      value[b+:32] = $urandom();
+    end
+    holders = 0;
+    if (from_stimulus && item.switch_tag.sym_switch) begin
+      held = item.switch_tag;
+      holders++;
+    end
+    for (int s = 0; s < Stages - 1; s++) begin
+      if (pipe[s] >= 0 && stimulus[pipe[s]].switch_tag.sym_switch) begin
+        if (holders > 0 && stimulus[pipe[s]].switch_tag != held) begin
+          $fatal(1, "two symbol switches in flight, the vectors space them too closely");
+        end
+        held = stimulus[pipe[s]].switch_tag;
+        holders++;
+      end
+    end
+    if (holders > 0) begin
+      value.mod_16qam = held.mod_16qam;
+      value.differential = held.differential;
+      value.slice_threshold = held.slice_threshold;
+    end
+    return value;
+  endfunction
+
+  task automatic drive(input item_t item, input logic valid, input logic from_stimulus);
     info_t info;
     for (int unsigned b = 0; b < $bits(info_t); b += 32) begin
       info[b+:32] = $urandom();
     end
     info.valid = valid;
+    if (from_stimulus) begin
+      info.sym_switch = item.switch_tag.sym_switch;
+      info.sym_switch_lane = item.switch_tag.lane;
+    end
     info.est_switch = item.flags.est_switch;
     info.pilot_mask = item.pilot_mask;
     info.frame_start = item.frame_start;
@@ -208,13 +257,10 @@ module tb_cpr_derot;
     theta_in = item.theta;
     y_in = item.y;
     x_in = item.x;
-    for (int unsigned b = 0; b < $bits(settings_t); b += 32) begin
-      settings[b+:32] = $urandom();
-    end
+    settings = shadow_settings(item, from_stimulus);
   endtask
 
   // Reference of the timing: beats advance through Stages registers and enter the buffer
-  int pipe[Stages];
   int buffer[$];
   int offered = -1;
   int next_item = 0;
@@ -224,7 +270,6 @@ module tb_cpr_derot;
   int unsigned stalls = 0;
   int unsigned apply_pulses = 0;
   logic running = 1'b0;
-  int unsigned reset_edges = 0;
   logic valid_seen = 1'b0;
 
   task automatic report(input string message);
@@ -276,9 +321,7 @@ module tb_cpr_derot;
   // Check the cycle that ends at this edge, then step the reference
   always @(posedge clk) begin
     if (!rst_n) begin
-      // The asynchronous reset takes hold at the first edge, because rst_n starts low
-      if (reset_edges > 0 && out_valid !== 1'b0) report("out_valid high in reset");
-      reset_edges++;
+      if (out_valid !== 1'b0) report("out_valid high in reset");
     end else if (running) begin
       logic pop;
       logic push;
@@ -343,7 +386,9 @@ module tb_cpr_derot;
     load(directory);
 
     for (int s = 0; s < Stages; s++) pipe[s] = -1;
-    drive(noise(), 1'b1);
+    // A falling edge after time 0, so that every simulator runs the asynchronous reset
+    #1 rst_n = 1'b0;
+    drive(noise(), 1'b1, 1'b0);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     running = 1'b1;
@@ -370,10 +415,10 @@ module tb_cpr_derot;
 
       // Source: an item in an advancing cycle, noise that must not be taken otherwise
       if (advance && next_item < int'(stimulus_count) && $urandom_range(99) >= bubble_percent) begin
-        drive(stimulus[next_item], 1'b1);
+        drive(stimulus[next_item], 1'b1, 1'b1);
         offered = next_item++;
       end else begin
-        drive(noise(), advance ? 1'b0 : 1'($urandom_range(1)));
+        drive(noise(), advance ? 1'b0 : 1'($urandom_range(1)), 1'b0);
         offered = -1;
       end
 
