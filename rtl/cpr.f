@@ -13,6 +13,7 @@ cpr_skid.sv
 cpr_regs.sv
 cpr_ingress.sv
 cpr_freq.sv
+cpr_freq_est.sv
 cpr_modrem.sv
 cpr_wiener.sv
 cpr_unwrap.sv

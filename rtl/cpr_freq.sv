@@ -3,33 +3,44 @@
 // The accumulator holds the carrier phase of lane 0 of the next beat, and lane k adds k times the offset,
 // built from shifted copies of the offset so that the beat that switches it already gets its own ramp.
 // Each lane rounds its phase to a table index, looks up one sine and cosine pair for X and Y together, and
-// rotates both symbols with one complex multiply each.
+// rotates both symbols with one complex multiply each. The frequency loop's updates wait in a queue and
+// each is added exactly K beats after the beat it was measured on, to the offset of the beat after that.
 module cpr_freq #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  advance_i,
-    input  cpr_pkg::settings_t                    settings_i,
-    input  info_t                                 info_i,
-    input  cpr_pkg::cplx8_t       [CFG.lanes-1:0] x_i,
-    input  cpr_pkg::cplx8_t       [CFG.lanes-1:0] y_i,
-    output info_t                                 info_o,
-    output cpr_pkg::cplx_symbol_t [CFG.lanes-1:0] x_o,
-    output cpr_pkg::cplx_symbol_t [CFG.lanes-1:0] y_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             advance_i,
+    input  cpr_pkg::settings_t                               settings_i,
+    input  info_t                                            info_i,
+    input  cpr_pkg::cplx8_t       [           CFG.lanes-1:0] x_i,
+    input  cpr_pkg::cplx8_t       [           CFG.lanes-1:0] y_i,
+    input  logic                                             update_valid_i,
+    input  logic signed           [cpr_pkg::UpdateWidth-1:0] update_i,
+    output info_t                                            info_o,
+    output cpr_pkg::cplx_symbol_t [           CFG.lanes-1:0] x_o,
+    output cpr_pkg::cplx_symbol_t [           CFG.lanes-1:0] y_o,
+    output logic signed           [ cpr_pkg::DeltaWidth-1:0] delta_o
 );
 
   import cpr_pkg::*;
 
   localparam int unsigned Lanes = CFG.lanes;
   localparam int unsigned Stages = LatencyFreq;
+  localparam int unsigned Delay = CFG.k_delay;
+  localparam int unsigned PointerWidth = $clog2(Delay);
+  localparam int unsigned FillWidth = $clog2(Delay + 1);
 
   localparam int unsigned IndexShift = PhaseWidth - TrigIndexWidth;
   localparam int unsigned ProductWidth = SampleWidth + TrigWidth + 1;
   localparam int unsigned RotateShift = 10;
 
   typedef logic [PhaseWidth-1:0] phase_t;
+  typedef logic signed [DeltaWidth-1:0] delta_t;
+  typedef logic signed [UpdateWidth-1:0] update_t;
+  typedef logic [PointerWidth-1:0] pointer_t;
+  typedef logic [FillWidth-1:0] fill_t;
   typedef logic [TrigIndexWidth-1:0] index_t;
   typedef logic signed [TrigWidth-1:0] trig_t;
   typedef logic signed [ProductWidth-1:0] product_t;
@@ -69,12 +80,28 @@ module cpr_freq #(
     return symbol_t'((product + RotateRound) >>> RotateShift);
   endfunction
 
+  function automatic pointer_t next_pointer(pointer_t pointer);
+    return (pointer == pointer_t'(Delay - 1)) ? '0 : pointer + pointer_t'(1);
+  endfunction
+
   logic unused_settings;
-  logic delta_switch;
-  logic signed [DeltaWidth-1:0] delta_q;
-  logic signed [DeltaWidth-1:0] delta;
+  logic beat_enters;
+  logic delta_load;
+  delta_t delta;
+  delta_t delta_q;
+  delta_t delta_next_q;
   phase_t delta_step;
   phase_t phase_q;
+
+  update_t queue_q[Delay];
+  pointer_t write_q;
+  pointer_t read_q;
+  fill_t fill_q;
+  fill_t beats_q;
+  logic update_due;
+  logic pop;
+  logic queue_empty;
+  update_t due_update;
 
   info_t info_q[Stages];
 
@@ -95,22 +122,72 @@ module cpr_freq #(
   symbol_beat_t x_q;
   symbol_beat_t y_q;
 
-  // Only the offset is used here
+  // Only the offset settings are used here
   assign unused_settings = ^settings_i;
 
-  // Active frequency offset
-  // The tagged beat is derotated with the shadow offset as it enters, before the copy loads.
-  assign delta_switch = info_i.valid && info_i.est_switch;
-  assign delta = delta_switch ? settings_i.delta : delta_q;
+  // Offset of the entering beat
+  // A switching beat that loads the offset is derotated with the shadow value as it enters. Otherwise the
+  // offset was prepared when the previous beat entered, so that no add sits in front of the ramp.
+  assign beat_enters = advance_i && info_i.valid;
+  assign delta_load = info_i.valid && info_i.est_switch && !settings_i.keep_delta;
+  assign delta = delta_load ? settings_i.delta : delta_next_q;
   assign delta_step = phase_t'(delta);
+
+  // Update queue, one entry per beat from the estimator, popped K beats later
+  // An update may arrive in the very cycle in which it is due, so an empty queue passes it straight on. It
+  // is written and popped at the same edge, which leaves the queue empty.
+  assign update_due = beats_q == fill_t'(Delay);
+  assign pop = beat_enters && update_due;
+  assign queue_empty = fill_q == '0;
+  always_comb begin
+    due_update = '0;
+    if (update_due) begin
+      due_update = queue_empty ? update_i : queue_q[read_q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (update_valid_i) begin
+      queue_q[write_q] <= update_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      delta_q <= '0;
-    end else if (advance_i && delta_switch) begin
-      delta_q <= settings_i.delta;
+      write_q <= '0;
+      read_q  <= '0;
+      fill_q  <= '0;
+      beats_q <= '0;
+    end else begin
+      if (update_valid_i) begin
+        write_q <= next_pointer(write_q);
+      end
+      if (pop) begin
+        read_q <= next_pointer(read_q);
+      end
+      if (update_valid_i && !pop) begin
+        fill_q <= fill_q + fill_t'(1);
+      end else if (pop && !update_valid_i) begin
+        fill_q <= fill_q - fill_t'(1);
+      end
+      if (beat_enters && !update_due) begin
+        beats_q <= beats_q + fill_t'(1);
+      end
     end
   end
+
+  // Offset of this beat and of the next, which wraps modulo 2^22
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delta_q <= SettingsReset.delta;
+      delta_next_q <= SettingsReset.delta;
+    end else if (beat_enters) begin
+      delta_q <= delta;
+      delta_next_q <= delta + delta_t'(due_update);
+    end
+  end
+
+  assign delta_o = delta_q;
 
   // Phase accumulator
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -195,18 +272,25 @@ module cpr_freq #(
     return in_range;
   endfunction
 
-  logic beat_enters;
-  logic switch_enters;
   logic output_in_range;
 
-  assign beat_enters = advance_i && info_i.valid;
-  assign switch_enters = advance_i && delta_switch;
   assign output_in_range = symbols_in_range(x_o) && symbols_in_range(y_o);
 
   a_phase_only_on_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !beat_enters |=> $stable(phase_q));
-  a_delta_only_on_switch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !switch_enters |=> $stable(delta_q));
+  a_delta_only_on_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !beat_enters |=> $stable(
+      delta_q
+  ) && $stable(
+      delta_next_q
+  ));
+  a_update_arrived :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> !queue_empty || update_valid_i);
+  a_queue_not_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_i && !pop |-> fill_q < fill_t'(Delay));
+  a_beat_count_saturates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beats_q <= fill_t'(Delay));
   a_info_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i |=> $stable(info_o));
   a_symbols_hold :

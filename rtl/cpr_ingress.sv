@@ -92,7 +92,21 @@ module cpr_ingress #(
 
   // Estimator settings are loaded further down the pipeline
   logic unused_settings;
-  assign unused_settings = ^{settings_i.lag, settings_i.u_shift, settings_i.delta};
+  assign unused_settings = ^{
+      settings_i.mod_16qam,
+      settings_i.differential,
+      settings_i.ring_inner,
+      settings_i.ring_outer,
+      settings_i.outer_shift,
+      settings_i.slice_threshold,
+      settings_i.lag,
+      settings_i.u_shift,
+      settings_i.delta,
+      settings_i.loop_enable,
+      settings_i.loop_gain,
+      settings_i.keep_delta,
+      settings_i.signal_threshold
+  };
 
   // Handshake
   assign in_ready_o = advance_i;

@@ -32,6 +32,7 @@ module cpr_top #(
   localparam int unsigned Lanes = CFG.lanes;
   localparam int unsigned DelayToUnwrap = LatencyModrem + LatencyWiener;
   localparam int unsigned DelayToDerot = LatencyUnwrap;
+  localparam int unsigned DelaySignal = LatencyWiener - FreqEstSignalDelay;
 
   typedef enum int unsigned {
     UnitIngress,
@@ -41,6 +42,7 @@ module cpr_top #(
     UnitUnwrap,
     UnitDerot,
     UnitDelay,
+    UnitFreqEst,
     UnitCount
   } unit_e;
 
@@ -63,6 +65,7 @@ module cpr_top #(
   logic apply_tagged;
   logic apply_done;
   logic sync;
+  logic signal_present;
 
   info_t ingress_info;
   sample_beat_t ingress_x;
@@ -74,6 +77,13 @@ module cpr_top #(
 
   info_t modrem_info;
   cplx_term_t [Lanes-1:0] modrem_term;
+
+  logic freq_update_valid;
+  logic signed [UpdateWidth-1:0] freq_update;
+  logic signed [DeltaWidth-1:0] freq_delta;
+  logic unused_freq_delta;
+  logic freq_est_signal;
+  logic unwrap_signal;
 
   info_t wiener_info;
   cplx_estimate_t [Lanes-1:0] wiener_estimate;
@@ -123,7 +133,8 @@ module cpr_top #(
       .apply_request_o(apply_request),
       .apply_tagged_i(apply_tagged),
       .apply_done_i(apply_done),
-      .sync_i(sync)
+      .sync_i(sync),
+      .signal_i(signal_present)
   );
 
   // Ingress and pilot demultiplexer
@@ -156,13 +167,19 @@ module cpr_top #(
       .rst_ni(rst_n),
       .advance_i(advance[UnitFreq]),
       .settings_i(settings),
+      .update_valid_i(freq_update_valid),
+      .update_i(freq_update),
       .info_i(ingress_info),
       .x_i(ingress_x),
       .y_i(ingress_y),
       .info_o(freq_info),
       .x_o(freq_x),
-      .y_o(freq_y)
+      .y_o(freq_y),
+      .delta_o(freq_delta)
   );
+
+  // The offset in use has no readback register yet
+  assign unused_freq_delta = ^freq_delta;
 
   // Modulation removal
   cpr_modrem #(
@@ -178,6 +195,33 @@ module cpr_top #(
       .y_i(freq_y),
       .info_o(modrem_info),
       .term_o(modrem_term)
+  );
+
+  // Frequency error from the joint terms, and signal detection
+  cpr_freq_est #(
+      .CFG(CFG),
+      .info_t(info_t)
+  ) u_freq_est (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .advance_i(advance[UnitFreqEst]),
+      .settings_i(settings),
+      .info_i(modrem_info),
+      .term_i(modrem_term),
+      .update_valid_o(freq_update_valid),
+      .update_o(freq_update),
+      .signal_o(freq_est_signal),
+      .signal_present_o(signal_present)
+  );
+
+  cpr_pipe #(
+      .Depth (DelaySignal),
+      .data_t(logic)
+  ) u_delay_signal (
+      .clk_i(clk_i),
+      .advance_i(advance[UnitFreqEst]),
+      .data_i(freq_est_signal),
+      .data_o(unwrap_signal)
   );
 
   // Look-ahead Wiener filter
@@ -229,6 +273,7 @@ module cpr_top #(
       .advance_i(advance[UnitUnwrap]),
       .info_i(wiener_info),
       .estimate_i(wiener_estimate),
+      .signal_i(unwrap_signal),
       .x_i(delay_unwrap.x),
       .y_i(delay_unwrap.y),
       .info_o(unwrap_info),
@@ -274,6 +319,10 @@ module cpr_top #(
   assert property (@(posedge clk_i) disable iff (!rst_n) stall_q == {UnitCount{stall_q[0]}});
   a_latency_within_limit :
   assert property (@(posedge clk_i) Latency <= 40);
+  a_loop_update_in_time :
+  assert property (@(posedge clk_i)
+      LatencyFreq + LatencyModrem + FreqEstUpdateDelay <= CFG.k_delay &&
+      FreqEstSignalDelay <= LatencyWiener);
 `endif
 
 endmodule

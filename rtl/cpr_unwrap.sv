@@ -4,7 +4,7 @@
 // across the beat as a prefix sum modulo 4 seeded from the last lane of the previous beat, which gives the
 // phase estimate. The symbols at the pilot lanes are picked out at the input and carried alone. In stages 9
 // and 10 they are derotated exactly as the final derotation will do it, and the last stage judges them and
-// updates the slip quadrants.
+// updates the slip quadrants. The pilots of a beat without signal are not judged.
 module cpr_unwrap #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
@@ -13,6 +13,7 @@ module cpr_unwrap #(
     input  logic                                    rst_ni,
     input  logic                                    advance_i,
     input  info_t                                   info_i,
+    input  logic                                    signal_i,
     input  cpr_pkg::cplx_estimate_t [CFG.lanes-1:0] estimate_i,
     input  cpr_pkg::cplx_symbol_t   [CFG.lanes-1:0] x_i,
     input  cpr_pkg::cplx_symbol_t   [CFG.lanes-1:0] y_i,
@@ -88,6 +89,8 @@ module cpr_unwrap #(
   endfunction
 
   info_t info_q[StageSlip];
+  logic [StagePilot-1:0] signal_q;
+  logic judge;
 
   pilot_symbols_t pilot_symbols_d;
   pilot_symbols_t pilot_symbols;
@@ -126,6 +129,15 @@ module cpr_unwrap #(
   end
 
   assign info_o = info_q[StageSlip-1];
+
+  // Signal flag, needed only by the judgement
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      signal_q <= '0;
+    end else if (advance_i) begin
+      signal_q <= {signal_q[StagePilot-2:0], signal_i};
+    end
+  end
 
   // Pilot symbols, picked out at the input
   always_comb begin
@@ -279,6 +291,8 @@ module cpr_unwrap #(
   end
 
   // Stage 11: judgement and quadrants
+  assign judge = info_q[StagePilot-1].valid && signal_q[StagePilot-1];
+
   cpr_slip #(
       .Lanes(Lanes),
       .Slots(Slots)
@@ -286,7 +300,7 @@ module cpr_unwrap #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .advance_i(advance_i),
-      .valid_i(info_q[StagePilot-1].valid),
+      .valid_i(judge),
       .slot_i(info_q[StagePilot-1].slot),
       .pilot_x_i(pilot_x_q),
       .pilot_y_i(pilot_y_q),

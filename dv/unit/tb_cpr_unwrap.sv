@@ -24,6 +24,7 @@ module tb_cpr_unwrap;
 
   typedef struct packed {
     info_t info;
+    logic signal;
     estimate_beat_t estimate;
     symbol_beat_t x;
     symbol_beat_t y;
@@ -37,9 +38,10 @@ module tb_cpr_unwrap;
   } result_t;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic advance = 1'b0;
   info_t info_in;
+  logic signal_in;
   estimate_beat_t estimate_in;
   symbol_beat_t x_in;
   symbol_beat_t y_in;
@@ -66,6 +68,7 @@ module tb_cpr_unwrap;
       .rst_ni(rst_n),
       .advance_i(advance),
       .info_i(info_in),
+      .signal_i(signal_in),
       .estimate_i(estimate_in),
       .x_i(x_in),
       .y_i(y_in),
@@ -83,6 +86,7 @@ module tb_cpr_unwrap;
     int fd;
     int fields;
     logic [$bits(info_t)-1:0] info;
+    logic [3:0] signal;
     logic [$bits(estimate_beat_t)-1:0] estimate;
     logic [$bits(symbol_beat_t)-1:0] x;
     logic [$bits(symbol_beat_t)-1:0] y;
@@ -96,10 +100,10 @@ module tb_cpr_unwrap;
     while (!$feof(
         fd
     )) begin
-      fields = $fscanf(fd, "%h %h %h %h\n", info, estimate, x, y);
-      if (fields == 4) begin
+      fields = $fscanf(fd, "%h %h %h %h %h\n", info, signal, estimate, x, y);
+      if (fields == 5) begin
         if (stimulus_count == MaxItems) $fatal(1, "too many stimulus lines");
-        stimulus[stimulus_count++] = {info, estimate, x, y};
+        stimulus[stimulus_count++] = {info, signal[0], estimate, x, y};
       end else if (fields > 0) begin
         $fatal(1, "unparsed stimulus line %0d", stimulus_count + 1);
       end else if (!$feof(fd)) begin
@@ -186,7 +190,8 @@ module tb_cpr_unwrap;
     load(directory);
 
     item = noise(1'b1);
-    {info_in, estimate_in, x_in, y_in} = item;
+    {info_in, signal_in, estimate_in, x_in, y_in} = item;
+    #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -247,7 +252,7 @@ module tb_cpr_unwrap;
       end else begin
         item = noise(advance ? 1'b0 : 1'($urandom_range(1)));
       end
-      {info_in, estimate_in, x_in, y_in} = item;
+      {info_in, signal_in, estimate_in, x_in, y_in} = item;
       held = {
         info_out,
         theta_out,

@@ -118,11 +118,18 @@ class UnwrapModel:
             theta.append((phi + 4096 * self.count) % (1 << 14))
         return theta
 
-    def beat(self, estimates, xs, ys, slots):
+    def beat(self, estimates, xs, ys, slots, signal=1):
         theta = self.unwrap(estimates)
         slip = error_x = error_y = False
         quad_x = [self.qx] * self.lanes
         quad_y = [self.qy] * self.lanes
+        if not signal:
+            # no pilot of a beat without signal is judged
+            if slots:
+                self.note("pilots without signal")
+            if slots and (self.pending_x or self.pending_y):
+                self.note("pending kept without signal")
+            slots = []
         for lane, value_x, value_y in slots:
             a0 = rotate(derotate(xs[lane], theta[lane]), value_x)
             b0 = rotate(derotate(ys[lane], theta[lane]), value_y)
@@ -299,7 +306,8 @@ class Stimulus:
         lane = self.rng.randrange(lanes)
         slots.append((lane, self.rng.randrange(4), self.rng.randrange(4)))
         self.items.append(dict(valid=0, info=pack_info(lanes, 0, slots, self.rng, garbage=True),
-                               est=est, xs=xs, ys=ys, slots=slots, expected=None))
+                               est=est, xs=xs, ys=ys, slots=slots, signal=self.rng.randint(0, 1),
+                               expected=None))
 
     def pilot_lanes(self):
         lanes = []
@@ -309,7 +317,8 @@ class Stimulus:
         return lanes
 
     def beat(self, slope, noise=2.0, magnitude=None, zero_lanes=(), forced_slots=None,
-             common_at=None, pilot_noise=8.0, random_phase=False, full_range=False, threshold=False):
+             common_at=None, pilot_noise=8.0, random_phase=False, full_range=False, threshold=False,
+             signal=1):
         """One accepted beat. The estimate follows four times the carrier."""
         lanes = self.lanes
         est, xs, ys = [], [], []
@@ -348,9 +357,9 @@ class Stimulus:
         if threshold and slots:
             self.place_threshold_pilot(est, xs, ys, slots)
         self.symbol += lanes
-        expected = self.model.beat(est, xs, ys, slots)
+        expected = self.model.beat(est, xs, ys, slots, signal)
         self.items.append(dict(valid=1, info=pack_info(lanes, 1, slots, self.rng),
-                               est=est, xs=xs, ys=ys, slots=slots, expected=expected))
+                               est=est, xs=xs, ys=ys, slots=slots, signal=signal, expected=expected))
 
 
 def build(lanes, seed):
@@ -425,6 +434,25 @@ def build(lanes, seed):
         st.beat(slope=0.0002, pilot_noise=rng.choice([20.0, 60.0, 120.0]))
         if rng.random() < 0.1:
             st.bubble()
+
+    # Beats without signal, whose pilots leave quadrants and pending differences alone, among slips and
+    # rotations of one polarization
+    for step in range(12):
+        if step % 3 == 0:
+            st.rot_y = (st.rot_y + 1 + step % 2) % 4
+        for _ in range(3 * per_beat):
+            st.beat(slope=0.0002, pilot_noise=rng.choice([8.0, 60.0]), signal=int(rng.random() < 0.6))
+            if rng.random() < 0.2:
+                st.bubble()
+        lane = rng.randrange(lanes)
+        st.beat(slope=0.0002, common_at=(lane, 1 + step % 3), signal=step % 2)
+
+    # A pending difference held across a beat without signal, then confirmed
+    for turns in (1, 2, 3):
+        st.rot_x = (st.rot_x + turns) % 4
+        for signal in (1, 0, 0, 1):
+            st.beat(slope=0.0002, forced_slots=[rng.randrange(lanes)], signal=signal)
+            st.bubble()
     return st.items, st.model.stats
 
 
@@ -433,9 +461,10 @@ def write(items, out_dir):
     with open(os.path.join(out_dir, "stimulus.hex"), "w") as stim, \
             open(os.path.join(out_dir, "expected.hex"), "w") as exp:
         for item in items:
-            stim.write("%x %x %x %x\n" % (item["info"], pack_complex(item["est"], ESTIMATE_WIDTH),
-                                          pack_complex(item["xs"], SYMBOL_WIDTH),
-                                          pack_complex(item["ys"], SYMBOL_WIDTH)))
+            stim.write("%x %x %x %x %x\n" % (item["info"], item["signal"],
+                                             pack_complex(item["est"], ESTIMATE_WIDTH),
+                                             pack_complex(item["xs"], SYMBOL_WIDTH),
+                                             pack_complex(item["ys"], SYMBOL_WIDTH)))
             if not item["valid"]:
                 continue
             theta, qx, qy, slip, ex, ey = item["expected"]
@@ -461,7 +490,8 @@ def main():
               "common correction 1", "common correction 2", "common correction 3",
               "X correction 1", "X correction 2", "X correction 3",
               "Y correction 1", "Y correction 2", "Y correction 3",
-              "agreement at threshold -1", "agreement at threshold 0", "agreement at threshold 1"]
+              "agreement at threshold -1", "agreement at threshold 0", "agreement at threshold 1",
+              "pilots without signal", "pending kept without signal"]
     missing = [key for key in needed if not stats.get(key)]
     if missing:
         print("stimulus misses: " + ", ".join(missing))
