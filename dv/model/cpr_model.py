@@ -19,15 +19,31 @@ ADDR_STATUS = 0x008
 ADDR_MODE = 0x010
 ADDR_EST = 0x014
 ADDR_DELTA = 0x018
+ADDR_FREQ = 0x01C
+ADDR_RING_INNER = 0x020
+ADDR_RING_OUTER = 0x024
+ADDR_QAM = 0x028
+ADDR_SIGNAL = 0x02C
 ADDR_BETA = 0x100
 ADDR_PILOT = 0x200
 
-MODE_MASK = 0x10
+MODE_MASK = 0x13
 EST_MASK = 0xF1F
 DELTA_MASK = (1 << 22) - 1
+FREQ_MASK = 0x171
+RING_MASK = (1 << 17) - 1
+QAM_MASK = 0x7F07
+SIGNAL_MASK = 0xFFFF
 BETA_MASK = (1 << 18) - 1
 PILOT_MASK = 0xF
 EST_RESET = 8 << 8
+RING_INNER_RESET = 5400
+RING_OUTER_RESET = 12600
+QAM_RESET = (30 << 8) | 6
+SIGNAL_RESET = 16
+
+K_DELAY = 18  # beats between a frequency-loop update and the beat before the one it reaches
+SIGNAL_WINDOW = 20  # beats over which STATUS.SIGNAL is taken as unpredictable after a change
 
 ATAN_TABLE = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5)
 
@@ -119,6 +135,16 @@ class Settings:
     u_shift: int = 8
     delta: int = 0
     beta: tuple = (0,) * BETA_DEPTH
+    mod: int = 0
+    diff: int = 0
+    ring_inner: int = RING_INNER_RESET
+    ring_outer: int = RING_OUTER_RESET
+    outer_shift: int = QAM_RESET & 7
+    slice_level: int = QAM_RESET >> 8
+    loop: int = 0
+    gain: int = 0
+    keep_delta: int = 0
+    signal: int = SIGNAL_RESET
 
     @property
     def spacing(self):
@@ -129,7 +155,7 @@ class Settings:
         return min(self.lag, D_MAX)
 
     def est_key(self):
-        return (self.lag, self.u_shift, self.delta, self.beta)
+        return (self.lag, self.u_shift, self.delta, self.beta, self.loop, self.gain, self.keep_delta, self.signal)
 
 
 @dataclass
@@ -142,6 +168,9 @@ class BeatRecord:
     est: Settings
     est_switch: bool
     pilots: list  # (lane, value_x, value_y) in lane order
+    symbol: Settings = None  # symbol settings of lanes below symbol_lane
+    symbol_new: Settings = None  # symbol settings from symbol_lane on, the whole applied set
+    symbol_lane: int = LANES
 
 
 class UncertainOutcome(Exception):
@@ -174,9 +203,16 @@ class Engine:
 
     def reset(self):
         self.segment += 1
+        self.segment_first = len(self.records)
+        self._signal_cache = None
         self.shadow_mode = 0
         self.shadow_est = EST_RESET
         self.shadow_delta = 0
+        self.shadow_freq = 0
+        self.shadow_ring_inner = RING_INNER_RESET
+        self.shadow_ring_outer = RING_OUTER_RESET
+        self.shadow_qam = QAM_RESET
+        self.shadow_signal = SIGNAL_RESET
         self.shadow_beta = [0] * BETA_DEPTH
         self.shadow_pilot = [0] * PILOT_DEPTH
         self.active = Settings()
@@ -196,6 +232,16 @@ class Engine:
             u_shift=(self.shadow_est >> 8) & 0xF,
             delta=signed(self.shadow_delta, 22),
             beta=tuple(self.shadow_beta),
+            mod=self.shadow_mode & 1,
+            diff=(self.shadow_mode >> 1) & 1,
+            ring_inner=self.shadow_ring_inner,
+            ring_outer=self.shadow_ring_outer,
+            outer_shift=self.shadow_qam & 7,
+            slice_level=(self.shadow_qam >> 8) & 0x7F,
+            loop=self.shadow_freq & 1,
+            gain=(self.shadow_freq >> 4) & 7,
+            keep_delta=(self.shadow_freq >> 8) & 1,
+            signal=self.shadow_signal,
         )
 
     def _pending_state(self):
@@ -206,10 +252,22 @@ class Engine:
             return "unknown"
         return "pending"
 
+    # shadow register attribute and writable bits, by offset
+    _SHADOW = {
+        ADDR_MODE: ("shadow_mode", MODE_MASK),
+        ADDR_EST: ("shadow_est", EST_MASK),
+        ADDR_DELTA: ("shadow_delta", DELTA_MASK),
+        ADDR_FREQ: ("shadow_freq", FREQ_MASK),
+        ADDR_RING_INNER: ("shadow_ring_inner", RING_MASK),
+        ADDR_RING_OUTER: ("shadow_ring_outer", RING_MASK),
+        ADDR_QAM: ("shadow_qam", QAM_MASK),
+        ADDR_SIGNAL: ("shadow_signal", SIGNAL_MASK),
+    }
+
     @staticmethod
     def _register(addr):
         offset = addr & 0xFFC
-        if offset in (ADDR_ID, ADDR_CTRL, ADDR_STATUS, ADDR_MODE, ADDR_EST, ADDR_DELTA):
+        if offset in (ADDR_ID, ADDR_CTRL, ADDR_STATUS) or offset in Engine._SHADOW:
             return offset, None
         if ADDR_BETA <= offset < ADDR_BETA + 4 * BETA_DEPTH:
             return ADDR_BETA, (offset - ADDR_BETA) >> 2
@@ -253,12 +311,9 @@ class Engine:
         def merge(old, field_mask):
             return ((old & ~mask) | (data & mask)) & field_mask
 
-        if reg == ADDR_MODE:
-            self.shadow_mode = merge(self.shadow_mode, MODE_MASK)
-        elif reg == ADDR_EST:
-            self.shadow_est = merge(self.shadow_est, EST_MASK)
-        elif reg == ADDR_DELTA:
-            self.shadow_delta = merge(self.shadow_delta, DELTA_MASK)
+        if reg in self._SHADOW:
+            name, field_mask = self._SHADOW[reg]
+            setattr(self, name, merge(getattr(self, name), field_mask))
         elif reg == ADDR_BETA:
             self.shadow_beta[index] = merge(self.shadow_beta[index], BETA_MASK)
         else:
@@ -281,19 +336,44 @@ class Engine:
                 value |= 2 | (4 if self.pending.tagged else 0)
             elif state == "unknown":
                 mask &= ~0x6
+            signal = self.signal_status()
+            if signal is None:
+                mask &= ~0x8
+            elif signal:
+                value |= 8
             return ApbResult(value, mask)
-        if reg == ADDR_MODE:
-            return ApbResult(self.shadow_mode)
-        if reg == ADDR_EST:
-            return ApbResult(self.shadow_est)
-        if reg == ADDR_DELTA:
-            return ApbResult(self.shadow_delta)
+        if reg in self._SHADOW:
+            return ApbResult(getattr(self, self._SHADOW[reg][0]))
         if reg == ADDR_BETA:
             return ApbResult(self.shadow_beta[index])
         return ApbResult(self.shadow_pilot[index])
 
     def pending_certain(self):
         return self._pending_state() != "unknown"
+
+    def signal_flags(self):
+        """Signal flag of every beat accepted since the last reset."""
+        count = len(self.records) - self.segment_first
+        if self._signal_cache is None or len(self._signal_cache) != count:
+            if count == 0:
+                self._signal_cache = np.zeros(0, dtype=bool)
+            else:
+                arr = _Arrays(self.records[self.segment_first:])
+                self._signal_cache = front_end_bittrue(arr)["signal"]
+        return self._signal_cache
+
+    def signal_status(self):
+        """STATUS.SIGNAL as a read would see it: True or False, or None when it may still be changing.
+
+        The flag belongs to the last beat through the frequency estimator, which is one of the last few
+        accepted beats, so the value is taken as known only when every beat of the last SIGNAL_WINDOW (and
+        the reset value 0 while fewer have been accepted) agrees.
+        """
+        flags = self.signal_flags()
+        window = set(bool(v) for v in flags[-SIGNAL_WINDOW:])
+        if len(flags) < SIGNAL_WINDOW:
+            window.add(False)
+        return window.pop() if len(window) == 1 else None
 
     # Beats
 
@@ -373,6 +453,9 @@ class Engine:
             est=self.est_active,
             est_switch=est_switch,
             pilots=pilots,
+            symbol=old_symbol,
+            symbol_new=new_symbol,
+            symbol_lane=LANES if sym_switch_lane is None else sym_switch_lane,
         ))
         return len(self.records) - 1
 
@@ -402,17 +485,33 @@ class _Arrays:
         self.look_ahead = look
         self.lane = np.arange(LANES)
 
-    def phase_accumulator(self):
-        """Phi before each beat, per reset segment, in 2^-24 turn."""
-        step = (LANES * self.delta) % (1 << 24)
-        phi = np.zeros(self.n, dtype=np.int64)
-        total = 0
-        for m in range(self.n):
-            if self.seg_start[m]:
-                total = 0
-            phi[m] = total
-            total = (total + step[m]) % (1 << 24)
-        return phi
+        # frequency loop settings of each beat
+        self.loop = np.array([r.est.loop for r in records], dtype=bool)
+        self.gain = np.array([r.est.gain for r in records], dtype=np.int64)
+        self.keep_delta = np.array([r.est.keep_delta for r in records], dtype=bool)
+        self.signal_level = np.array([r.est.signal for r in records], dtype=np.int64)
+
+        # symbol settings of each lane
+        default = Settings()
+        old = [r.symbol if r.symbol is not None else default for r in records]
+        new = [r.symbol_new if r.symbol_new is not None else o for r, o in zip(records, old)]
+        switch_lane = np.array([r.symbol_lane for r in records], dtype=np.int64).reshape(-1, 1)
+        after = self.lane[None, :] >= switch_lane
+
+        def per_lane(attr):
+            a = np.array([getattr(o, attr) for o in old], dtype=np.int64).reshape(-1, 1)
+            b = np.array([getattr(o, attr) for o in new], dtype=np.int64).reshape(-1, 1)
+            return np.where(after, b, a)
+
+        self.mod = per_lane("mod").astype(bool)
+        self.diff = per_lane("diff").astype(bool)
+        self.ring_inner = per_lane("ring_inner")
+        self.ring_outer = per_lane("ring_outer")
+        self.outer_shift = per_lane("outer_shift")
+        self.slice_level = per_lane("slice_level")
+        new_shift = np.array([o.u_shift for o in new], dtype=np.int64).reshape(-1, 1)
+        larger = after & (switch_lane > 0)
+        self.shift_lane = np.where(larger, np.maximum(self.u_shift[:, None], new_shift), self.u_shift[:, None])
 
     def lag_index(self):
         lag = self.lag[:, None]
@@ -444,8 +543,11 @@ def _agree(a, b):
     return 16 * (a[0] * b[0] + a[1] * b[1]) >= 3 * (a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2)
 
 
-def _judge_pilots(arr, yx, yy, agree_fn, quadrant_fn, add_fn):
-    """Runs the pilot judgement in symbol order. Returns per-lane quadrants and per-beat flags."""
+def _judge_pilots(arr, yx, yy, agree_fn, quadrant_fn, add_fn, signal=None):
+    """Runs the pilot judgement in symbol order. Returns per-lane quadrants and per-beat flags.
+
+    Pilots of a beat without signal are left unjudged but stay in the pilot mask.
+    """
     qx_lane = np.zeros((arr.n, LANES), dtype=np.int64)
     qy_lane = np.zeros((arr.n, LANES), dtype=np.int64)
     slip = np.zeros(arr.n, dtype=bool)
@@ -461,6 +563,8 @@ def _judge_pilots(arr, yx, yy, agree_fn, quadrant_fn, add_fn):
         bits = 0
         for lane, px, py in arr.pilots[m]:
             bits |= 1 << lane
+            if signal is not None and not signal[m]:
+                continue
             a = rot1(rot1(yx(m, lane), px), qx)
             b = rot1(rot1(yy(m, lane), py), qy)
             r_x = quadrant_fn(a)
@@ -565,8 +669,8 @@ def wiener_bittrue(arr, u):
     return forward + backward - u + mulr(f_d - b_d, coef)
 
 
-def cordic(x0, y0):
-    """Vectoring CORDIC. Returns the angle in 2^-12 turn as a signed 12-bit value."""
+def cordic_z(x0, y0):
+    """Vectoring CORDIC. Returns the raw angle z in 2^-16 turn, 0 to 65535, and 0 for a zero input."""
     x0 = np.asarray(x0, dtype=np.int64)
     y0 = np.asarray(y0, dtype=np.int64)
     neg = x0 < 0
@@ -577,9 +681,150 @@ def cordic(x0, y0):
         up = y >= 0
         x, y = np.where(up, x + (y >> i), x - (y >> i)), np.where(up, y - (x >> i), y + (x >> i))
         z = np.where(up, z + a, z - a) & 0xFFFF
-    phi = rnd(z, 4) & 4095
+    return np.where((x0 == 0) & (y0 == 0), 0, z)
+
+
+def cordic(x0, y0):
+    """Vectoring CORDIC. Returns the angle in 2^-12 turn as a signed 12-bit value."""
+    x0 = np.asarray(x0, dtype=np.int64)
+    y0 = np.asarray(y0, dtype=np.int64)
+    phi = rnd(cordic_z(x0, y0), 4) & 4095
     phi = np.where(phi >= 2048, phi - 4096, phi)
     return np.where((x0 == 0) & (y0 == 0), 0, phi)
+
+
+def wrap_delta(value):
+    """Wraps a frequency offset to the signed 22-bit range."""
+    return ((value + (1 << 21)) & ((1 << 22) - 1)) - (1 << 21)
+
+
+def fourth_power(a, b):
+    tr = rnd(a * a - b * b, 6)
+    ti = rnd(2 * a * b, 6)
+    return tr * tr - ti * ti, 2 * tr * ti
+
+
+def ring_weight(a, b, vr, vi, arr, rows):
+    """16QAM ring rule: outer fourth powers rounded by OUTER_SHIFT, middle ones zero, inner kept."""
+    mod = arr.mod[rows]
+    if not mod.any():
+        return vr, vi
+    power = a * a + b * b
+    outer = mod & (power >= arr.ring_outer[rows])
+    middle = mod & ~outer & (power >= arr.ring_inner[rows])
+    shift = np.where(outer, arr.outer_shift[rows], 0)
+    vr = np.where(middle, 0, rnd(vr, shift))
+    vi = np.where(middle, 0, rnd(vi, shift))
+    return vr, vi
+
+
+def loop_update(e, gain):
+    """mu e / 4 in 2^-24 turn per symbol, with mu = 2^-(5 + gain)."""
+    e = np.asarray(e, dtype=np.int64)
+    gain = np.asarray(gain, dtype=np.int64)
+    return np.where(gain == 0, 2 * e, rnd(e, np.maximum(gain - 1, 0)))
+
+
+def _blocks(arr):
+    """Runs of at most K_DELAY + 1 beats within one reset segment, so a block never needs its own updates."""
+    m = 0
+    while m < arr.n:
+        end = m + 1
+        while end < arr.n and end - m < K_DELAY + 1 and not arr.seg_start[end]:
+            end += 1
+        yield m, end
+        m = end
+
+
+def front_end_bittrue(arr, x=None, y=None):
+    """Frequency derotation, modulation removal and the frequency loop, bit-true, beat by beat.
+
+    Returns per-beat delta and accumulator, the derotated symbols, the joint term U (12-bit), the
+    differential sum, the signal flag, the measured angle e and the loop update.
+    """
+    n = arr.n
+    x = arr.x if x is None else x
+    y = arr.y if y is None else y
+    lane = arr.lane
+    delta = np.zeros(n, dtype=np.int64)
+    phi = np.zeros(n, dtype=np.int64)
+    derot = np.zeros((4, n, LANES), dtype=np.int64)
+    u_re = np.zeros((n, LANES), dtype=np.int64)
+    u_im = np.zeros((n, LANES), dtype=np.int64)
+    e_sum = np.zeros((n, 2), dtype=np.int64)
+    signal = np.zeros(n, dtype=bool)
+    angle = np.zeros(n, dtype=np.int64)
+    update = np.zeros(n, dtype=np.int64)
+    first = 0
+    delta_prev = 0
+    phi_next = 0
+    last_u = (0, 0)
+    for m, end in _blocks(arr):
+        for j in range(m, end):
+            if arr.seg_start[j]:
+                first, delta_prev, phi_next, last_u = j, 0, 0, (0, 0)
+            source = j - K_DELAY - 1
+            step = int(update[source]) if source >= first else 0
+            if arr.est_switch[j] and not arr.keep_delta[j]:
+                d = int(arr.delta[j])
+            else:
+                d = wrap_delta(delta_prev + step)
+            delta[j] = d
+            phi[j] = phi_next
+            phi_next = (phi_next + LANES * d) % (1 << 24)
+            delta_prev = d
+        rows = slice(m, end)
+
+        # Frequency derotation
+        phase = (phi[rows, None] + lane[None, :] * delta[rows, None]) % (1 << 24)
+        cos, sin = trig(rnd(phase, 14) & 1023)
+        xr = rnd(x[rows, :, 0] * cos + x[rows, :, 1] * sin, 10)
+        xi = rnd(x[rows, :, 1] * cos - x[rows, :, 0] * sin, 10)
+        yr = rnd(y[rows, :, 0] * cos + y[rows, :, 1] * sin, 10)
+        yi = rnd(y[rows, :, 1] * cos - y[rows, :, 0] * sin, 10)
+        derot[0, rows], derot[1, rows], derot[2, rows], derot[3, rows] = xr, xi, yr, yi
+
+        # Modulation removal
+        vxr, vxi = ring_weight(xr, xi, *fourth_power(xr, xi), arr, rows)
+        vyr, vyi = ring_weight(yr, yi, *fourth_power(yr, yi), arr, rows)
+        shift = arr.shift_lane[rows]
+        ur = sat(rnd(-(vxr + vyr), shift), 12)
+        ui = sat(rnd(-(vxi + vyi), shift), 12)
+        u_re[rows], u_im[rows] = ur, ui
+
+        # Differential sum and loop update
+        pr = np.concatenate([[last_u[0]], ur.reshape(-1)[:-1]]).reshape(ur.shape)
+        pi = np.concatenate([[last_u[1]], ui.reshape(-1)[:-1]]).reshape(ui.shape)
+        er = np.sum(ur * pr + ui * pi, axis=1)
+        ei = np.sum(ui * pr - ur * pi, axis=1)
+        last_u = (int(ur[-1, -1]), int(ui[-1, -1]))
+        e_sum[rows, 0], e_sum[rows, 1] = er, ei
+        sig = np.abs(er) + np.abs(ei) >= (arr.signal_level[rows] << 12)
+        signal[rows] = sig
+        top = np.maximum(np.abs(er), np.abs(ei))
+        norm = np.zeros_like(top)
+        for t in range(16):
+            norm += top >= (1 << (19 + t))
+        z = cordic_z(er >> norm, ei >> norm)
+        e = np.where(z >= 1 << 15, z - (1 << 16), z)
+        angle[rows] = e
+        update[rows] = np.where(arr.loop[rows] & sig, loop_update(e, arr.gain[rows]), 0)
+    return {"delta": delta, "phi": phi, "derot": derot, "u_re": u_re, "u_im": u_im, "e_sum": e_sum,
+            "signal": signal, "angle": angle, "update": update}
+
+
+def hard_decisions(soft_re, soft_im, arr):
+    """Sign bits, 16QAM magnitude bits and differential decoding of the quadrant bits."""
+    neg_re = (soft_re < 0).astype(np.int64)
+    neg_im = (soft_im < 0).astype(np.int64)
+    hard = neg_re | (neg_im << 1)
+    level = arr.slice_level
+    outer = ((np.abs(soft_re) > level).astype(np.int64) << 2) | ((np.abs(soft_im) > level).astype(np.int64) << 3)
+    hard = np.where(arr.mod, hard | outer, hard)
+    quad = (neg_im << 1) | (neg_re ^ neg_im)
+    d = (quad - arr.previous_lane(quad)) & 3
+    gray = ((d >> 1) ^ (d & 1)) | ((d >> 1) << 1)
+    return np.where(arr.diff, (hard & 0xC) | gray, hard)
 
 
 def run_bittrue(records, trace=False):
@@ -587,31 +832,11 @@ def run_bittrue(records, trace=False):
     out = {"n": arr.n}
     if arr.n == 0:
         return out
-    lane = arr.lane
 
-    # Frequency derotation
-    phase = (arr.phase_accumulator()[:, None] + lane[None, :] * arr.delta[:, None]) % (1 << 24)
-    cos, sin = trig(rnd(phase, 14) & 1023)
-
-    def derotate(sym, c, s, shift):
-        re, im = sym[..., 0], sym[..., 1]
-        return rnd(re * c + im * s, shift), rnd(im * c - re * s, shift)
-
-    xr, xi = derotate(arr.x, cos, sin, 10)
-    yr, yi = derotate(arr.y, cos, sin, 10)
-
-    # Modulation removal
-    def fourth(a, b):
-        tr = rnd(a * a - b * b, 6)
-        ti = rnd(2 * a * b, 6)
-        return tr * tr - ti * ti, 2 * tr * ti
-
-    vxr, vxi = fourth(xr, xi)
-    vyr, vyi = fourth(yr, yi)
-    shift = arr.u_shift[:, None]
-    u_re = sat(rnd(-(vxr + vyr), shift), 12)
-    u_im = sat(rnd(-(vxi + vyi), shift), 12)
-    u = np.stack([u_re, u_im], axis=1) * 8
+    # Frequency derotation, modulation removal and frequency loop
+    front = front_end_bittrue(arr)
+    xr, xi, yr, yi = front["derot"]
+    u = np.stack([front["u_re"], front["u_im"]], axis=1) * 8
 
     # Filter and root
     s = wiener_bittrue(arr, u)
@@ -635,19 +860,22 @@ def run_bittrue(records, trace=False):
         lambda m, k: (int(dyr[m, k]), int(dyi[m, k])),
         _agree,
         lambda v: quadrant(*v),
-        lambda a, b: (a[0] + b[0], a[1] + b[1]))
+        lambda a, b: (a[0] + b[0], a[1] + b[1]),
+        front["signal"])
 
     sxr, sxi = rotate_quadrant(dxr, dxi, qx)
     syr, syi = rotate_quadrant(dyr, dyi, qy)
     out.update(
         soft_x=np.stack([sxr, sxi], axis=-1), soft_y=np.stack([syr, syi], axis=-1),
-        hard_x=(sxr < 0).astype(np.int64) | ((sxi < 0).astype(np.int64) << 1),
-        hard_y=(syr < 0).astype(np.int64) | ((syi < 0).astype(np.int64) << 1),
+        hard_x=hard_decisions(sxr, sxi, arr),
+        hard_y=hard_decisions(syr, syi, arr),
         slip=slip, pilot_error_x=err_x, pilot_error_y=err_y,
-        pilot_mask=mask, frame_start=arr.frame_start, segment=arr.segment)
+        pilot_mask=mask, frame_start=arr.frame_start, segment=arr.segment,
+        delta=front["delta"], signal=front["signal"])
     if trace:
         out.update(u=u, s=s, est=est, phi=phi, count=count, theta=theta, look_ahead=arr.look_ahead,
-                   quadrant_x=qx, quadrant_y=qy, derot_x=np.stack([xr, xi], -1), derot_y=np.stack([yr, yi], -1))
+                   quadrant_x=qx, quadrant_y=qy, derot_x=np.stack([xr, xi], -1), derot_y=np.stack([yr, yi], -1),
+                   accumulator=front["phi"], e_sum=front["e_sum"], angle=front["angle"], update=front["update"])
     return out
 
 
@@ -655,6 +883,73 @@ def run_bittrue(records, trace=False):
 
 def _beta_powers(beta):
     return beta ** np.arange(LANES + 2)
+
+
+def front_end_float(arr, x, y):
+    """Double-precision frequency derotation, modulation removal and frequency loop.
+
+    Angles are exact, the update is mu e / 4 without rounding, delta is in turns per symbol and wraps only
+    modulo a quarter turn. U is kept in the units of the bit-true joint term, so the ring thresholds and
+    the signal threshold compare alike.
+    """
+    n = arr.n
+    lane = arr.lane
+    delta = np.zeros(n)
+    phi = np.zeros(n)
+    xd = np.zeros((n, LANES), dtype=complex)
+    yd = np.zeros((n, LANES), dtype=complex)
+    u = np.zeros((n, LANES), dtype=complex)
+    e_sum = np.zeros(n, dtype=complex)
+    signal = np.zeros(n, dtype=bool)
+    angle = np.zeros(n)
+    update = np.zeros(n)
+    first = 0
+    delta_prev = 0.0
+    phi_next = 0.0
+    last_u = 0j
+    for m, end in _blocks(arr):
+        for j in range(m, end):
+            if arr.seg_start[j]:
+                first, delta_prev, phi_next, last_u = j, 0.0, 0.0, 0j
+            source = j - K_DELAY - 1
+            step = update[source] if source >= first else 0.0
+            if arr.est_switch[j] and not arr.keep_delta[j]:
+                d = arr.delta[j] / float(1 << 24)
+            else:
+                d = (delta_prev + step + 0.125) % 0.25 - 0.125
+            delta[j] = d
+            phi[j] = phi_next
+            phi_next = (phi_next + LANES * d) % 1.0
+            delta_prev = d
+        rows = slice(m, end)
+        rot = np.exp(-2j * np.pi * (phi[rows, None] + lane[None, :] * delta[rows, None]))
+        xd[rows] = x[rows] * rot
+        yd[rows] = y[rows] * rot
+
+        def term(sym):
+            v = sym ** 4 / 256.0
+            mod = arr.mod[rows]
+            if mod.any():
+                power = 4.0 * np.abs(sym) ** 2
+                outer = mod & (power >= arr.ring_outer[rows])
+                middle = mod & ~outer & (power >= arr.ring_inner[rows])
+                v = np.where(middle, 0.0, np.where(outer, v * 2.0 ** -arr.outer_shift[rows], v))
+            return v
+
+        uu = -(term(xd[rows]) + term(yd[rows])) * 2.0 ** -arr.shift_lane[rows]
+        u[rows] = uu
+        prev = np.concatenate([[last_u], uu.reshape(-1)[:-1]]).reshape(uu.shape)
+        last_u = uu[-1, -1]
+        e = np.sum(uu * np.conj(prev), axis=1)
+        e_sum[rows] = e
+        sig = np.abs(e.real) + np.abs(e.imag) >= arr.signal_level[rows] * 4096.0
+        signal[rows] = sig
+        turns = np.angle(e) / (2 * np.pi)
+        angle[rows] = turns
+        mu = 2.0 ** -(5 + arr.gain[rows])
+        update[rows] = np.where(arr.loop[rows] & sig, mu * turns / 4.0, 0.0)
+    return {"delta": delta, "phi": phi, "xd": xd, "yd": yd, "u": u, "e_sum": e_sum, "signal": signal,
+            "angle": angle, "update": update}
 
 
 def wiener_float(arr, u, beta):
@@ -681,6 +976,8 @@ def wiener_float(arr, u, beta):
     for m in range(n):
         if arr.seg_start[m]:
             f = 0j
+        elif arr.est_switch[m]:
+            f *= 2.0 ** float(arr.u_shift[m - 1] - arr.u_shift[m])
         state_before[m] = f
         f = powers[m, LANES] * f + prefix[m, LANES - 1]
     forward = powers[:, 1:LANES + 1] * state_before[:, None] + prefix
@@ -709,7 +1006,6 @@ def run_float(records, x=None, y=None, beta=None, trace=False):
     out = {"n": arr.n}
     if arr.n == 0:
         return out
-    lane = arr.lane
     if x is None:
         x = arr.x[..., 0] + 1j * arr.x[..., 1]
     if y is None:
@@ -719,11 +1015,8 @@ def run_float(records, x=None, y=None, beta=None, trace=False):
     else:
         beta = np.broadcast_to(np.asarray(beta, dtype=float), (arr.n,)).copy()
 
-    phase = (arr.phase_accumulator()[:, None] + lane[None, :] * arr.delta[:, None]) % (1 << 24)
-    rot = np.exp(-2j * np.pi * phase / float(1 << 24))
-    xd = x * rot
-    yd = y * rot
-    u = -(xd ** 4 + yd ** 4)
+    front = front_end_float(arr, x, y)
+    xd, yd, u = front["xd"], front["yd"], front["u"]
 
     s = wiener_float(arr, u, beta)
     phi = np.angle(s)
@@ -741,17 +1034,20 @@ def run_float(records, x=None, y=None, beta=None, trace=False):
         lambda m, k: (oy[m, k].real, oy[m, k].imag),
         _agree,
         lambda v: quadrant(*v),
-        lambda a, b: (a[0] + b[0], a[1] + b[1]))
+        lambda a, b: (a[0] + b[0], a[1] + b[1]),
+        front["signal"])
     soft_x = ox * (-1j) ** qx
     soft_y = oy * (-1j) ** qy
     out.update(
         soft_x=soft_x, soft_y=soft_y,
-        hard_x=(soft_x.real < 0).astype(np.int64) | ((soft_x.imag < 0).astype(np.int64) << 1),
-        hard_y=(soft_y.real < 0).astype(np.int64) | ((soft_y.imag < 0).astype(np.int64) << 1),
+        hard_x=hard_decisions(soft_x.real, soft_x.imag, arr),
+        hard_y=hard_decisions(soft_y.real, soft_y.imag, arr),
         slip=slip, pilot_error_x=err_x, pilot_error_y=err_y,
-        pilot_mask=mask, frame_start=arr.frame_start, segment=arr.segment)
+        pilot_mask=mask, frame_start=arr.frame_start, segment=arr.segment,
+        delta=front["delta"], signal=front["signal"])
     if trace:
-        out.update(u=u, s=s, phi=phi, count=count, theta=theta, look_ahead=arr.look_ahead)
+        out.update(u=u, s=s, phi=phi, count=count, theta=theta, look_ahead=arr.look_ahead,
+                   accumulator=front["phi"], e_sum=front["e_sum"], angle=front["angle"], update=front["update"])
     return out
 
 

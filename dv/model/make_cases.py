@@ -102,7 +102,10 @@ class CaseBuilder:
     # Register programming
 
     def program(self, beta=None, lag=None, u_shift=None, delta=None, spacing=None, pilot_seed=None,
-                apply=True):
+                apply=True, mod=None, diff=None, loop=None, gain=None, keep_delta=None, signal=None,
+                ring_inner=None, ring_outer=None, outer_shift=None, slice_level=None):
+        """Writes the given settings and then APPLY. A MODE write takes MOD and DIFF as 0 unless given and
+        the pilot spacing from the shadow unless given; FREQ and QAM fields not given keep their shadow."""
         if beta is not None:
             for j, value in enumerate(ch.beta_table(beta)):
                 self.write(cm.ADDR_BETA + 4 * j, value)
@@ -113,11 +116,31 @@ class CaseBuilder:
             self.write(cm.ADDR_EST, (lag & 0x1F) | ((u_shift & 0xF) << 8))
         if delta is not None:
             self.write(cm.ADDR_DELTA, delta & cm.DELTA_MASK)
-        if spacing is not None:
-            self.write(cm.ADDR_MODE, 0x10 if spacing == 64 else 0)
+        if spacing is not None or mod is not None or diff is not None:
+            spacing64 = (self.engine.shadow_mode >> 4) & 1 if spacing is None else int(spacing == 64)
+            if isinstance(mod, str):
+                mod = {"qpsk": 0, "16qam": 1}[mod.lower()]
+            self.write(cm.ADDR_MODE, (spacing64 << 4) | (int(bool(diff)) << 1) | int(bool(mod)))
         if pilot_seed is not None:
             for i, value in enumerate(ch.pilot_table(pilot_seed)):
                 self.write(cm.ADDR_PILOT + 4 * i, value)
+        if loop is not None or gain is not None or keep_delta is not None:
+            current = self.engine.shadow_freq
+            loop = current & 1 if loop is None else int(bool(loop))
+            gain = (current >> 4) & 7 if gain is None else gain
+            keep_delta = (current >> 8) & 1 if keep_delta is None else int(bool(keep_delta))
+            self.write(cm.ADDR_FREQ, loop | ((gain & 7) << 4) | (keep_delta << 8))
+        if signal is not None:
+            self.write(cm.ADDR_SIGNAL, signal & cm.SIGNAL_MASK)
+        if ring_inner is not None:
+            self.write(cm.ADDR_RING_INNER, ring_inner & cm.RING_MASK)
+        if ring_outer is not None:
+            self.write(cm.ADDR_RING_OUTER, ring_outer & cm.RING_MASK)
+        if outer_shift is not None or slice_level is not None:
+            current = self.engine.shadow_qam
+            outer_shift = current & 7 if outer_shift is None else outer_shift
+            slice_level = (current >> 8) & 0x7F if slice_level is None else slice_level
+            self.write(cm.ADDR_QAM, (outer_shift & 7) | ((slice_level & 0x7F) << 8))
         if apply:
             self.write(cm.ADDR_CTRL, 1)
 
@@ -143,7 +166,7 @@ def make_channel(spec, seed):
         spec["beats"], seed,
         q_db=spec.get("q_db"),
         linewidth_t=spec.get("linewidth_t", 0.0),
-        freq=spec.get("delta", 0) / float(1 << 24) + spec.get("freq_residual", 0.0),
+        freq=spec.get("delta", 0) / float(1 << 24) + spec.get("freq_residual", 0.0) + spec.get("freq_rs8", 0.0) / 8,
         phase0=spec.get("phase0", 0.0),
         runs=runs,
         extra_marks=[symbol_index(s) for s in spec.get("extra_marks", [])],
@@ -152,6 +175,9 @@ def make_channel(spec, seed):
         pol_rotations=[(symbol_index(s), p, q) for s, p, q in spec.get("pol_rotations", [])],
         phase=phase,
         zero=[tuple(z) for z in spec.get("zero", [])],
+        quiet=[tuple(z) for z in spec.get("quiet", [])],
+        mods=[(symbol_index(s), kind) for s, kind in spec.get("mods", [])],
+        diff=spec.get("diff", False),
     )
 
 
@@ -162,6 +188,15 @@ def resolve_beta(value, channel_spec):
         return ch.beta_from(value.get("linewidth_t", channel_spec.get("linewidth_t", 0.0)),
                             value.get("q_db", channel_spec.get("q_db")))
     return float(value)
+
+
+def delta_register(step, spec):
+    """DELTA of a program step: a number, "channel" for the channel's delta, or delta_rs8 in units of Rs/8."""
+    if "delta_rs8" in step:
+        return int(round(step["delta_rs8"] / 8 * (1 << 24)))
+    if step.get("delta") == "channel":
+        return spec.get("delta", 0)
+    return step.get("delta")
 
 
 def build(definition):
@@ -177,12 +212,21 @@ def build(definition):
             builder.program(
                 beta=resolve_beta(step.get("beta"), spec),
                 lag=step.get("lag"), u_shift=step.get("u_shift"),
-                delta=(spec.get("delta", 0) if step.get("delta") == "channel" else step.get("delta")),
+                delta=delta_register(step, spec),
                 spacing=step.get("spacing"), pilot_seed=step.get("pilot_seed"),
-                apply=step.get("apply", True))
+                apply=step.get("apply", True),
+                mod=step.get("mod"), diff=step.get("diff"), loop=step.get("loop"), gain=step.get("gain"),
+                keep_delta=step.get("keep_delta"), signal=step.get("signal"),
+                ring_inner=step.get("ring_inner"), ring_outer=step.get("ring_outer"),
+                outer_shift=step.get("outer_shift"), slice_level=step.get("slice"))
         elif op == "beats":
             count = step["count"] if step["count"] != "rest" else chan.nbeats - cursor
-            if "random_gaps" in step:
+            # a case-level gap pattern replaces the steps' own, so one script serves several gap cases
+            if "random_gaps" in definition:
+                gaps = ch.gap_pattern(count, seed=seed + cursor, random_range=definition["random_gaps"])
+            elif "gaps" in definition:
+                gaps = ch.gap_pattern(count, definition["gaps"])
+            elif "random_gaps" in step:
                 gaps = ch.gap_pattern(count, seed=seed + cursor, random_range=step["random_gaps"])
             else:
                 gaps = ch.gap_pattern(count, step.get("gaps", [0]))
@@ -214,9 +258,9 @@ def write_case(definition, out_dir):
            "check_latency": 0}
     cfg.update(definition.get("cfg", {}))
     (folder / "case.cfg").write_text("".join(f"{k}={v}\n" for k, v in cfg.items()))
-    np.savez_compressed(folder / "tx.npz", bits_x=chan.bits_x[:builder.beats * cm.LANES],
-                        bits_y=chan.bits_y[:builder.beats * cm.LANES],
-                        pilot=chan.pilot[:builder.beats * cm.LANES])
+    symbols = builder.beats * cm.LANES
+    np.savez_compressed(folder / "tx.npz", bits_x=chan.bits_x[:symbols], bits_y=chan.bits_y[:symbols],
+                        pilot=chan.pilot[:symbols], qam=chan.qam[:symbols], diff=np.array(chan.diff))
     return folder, out
 
 
@@ -243,9 +287,28 @@ def main():
     if args.cases and len(defs) != len(args.cases):
         found = {d["name"] for d in defs}
         sys.exit(f"unknown case: {', '.join(c for c in args.cases if c not in found)}")
+    expects = {}
     for definition in defs:
         folder, out = write_case(definition, args.out)
+        expects[definition["name"]] = (folder / "expect.txt").read_text()
         print(f"{definition['name']}: {out['n']} beats -> {folder}")
+    failed = [d["name"] for d in defs if not same_expect_holds(d, expects)]
+    if failed:
+        sys.exit(f"expect.txt differs from the case it must equal: {', '.join(failed)}")
+
+
+def same_expect_holds(definition, expects=None):
+    """A case with expect_same_as must give exactly the expected beats of the named case."""
+    other = definition.get("expect_same_as")
+    if not other:
+        return True
+    mine = build(definition)[3] if expects is None or definition["name"] not in expects else \
+        expects[definition["name"]].splitlines()
+    if expects is not None and other in expects:
+        theirs = expects[other].splitlines()
+    else:
+        theirs = build(load_definitions([other])[0])[3]
+    return mine == theirs
 
 
 if __name__ == "__main__":

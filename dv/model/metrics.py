@@ -32,17 +32,20 @@ def bursts(errors):
     return int(np.sum(ends - starts >= BURST_BITS))
 
 
-def hard_bits(hard):
-    """(beats, LANES) hard decisions to (beats * LANES, 2) bits, in-phase sign first."""
+def hard_bits(hard, nbits=2):
+    """(beats, LANES) hard decisions to (beats * LANES, nbits) bits, bit 0 (in-phase sign) first."""
     hard = np.asarray(hard).reshape(-1)
-    return np.stack([hard & 1, (hard >> 1) & 1], axis=-1)
+    return np.stack([(hard >> b) & 1 for b in range(nbits)], axis=-1)
 
 
-def measure(hard_x, hard_y, bits_x, bits_y, keep=None):
+def measure(hard_x, hard_y, bits_x, bits_y, keep=None, bits_per_symbol=None):
     """Counts errors over the symbols where keep is true. Bursts are counted per polarization in symbol
-    order, bit 0 before bit 1, over the kept symbols only."""
-    rx = [hard_bits(hard_x), hard_bits(hard_y)]
-    tx = [np.asarray(bits_x).reshape(-1, 2), np.asarray(bits_y).reshape(-1, 2)]
+    order, bit 0 first, over the kept symbols only. The transmitted bits have 2 columns (QPSK) or 4
+    (16QAM, with zero outer-level bits on QPSK symbols); bits_per_symbol then gives the bits each symbol
+    really carries, for the total."""
+    nbits = np.asarray(bits_x).shape[-1]
+    rx = [hard_bits(hard_x, nbits), hard_bits(hard_y, nbits)]
+    tx = [np.asarray(bits_x).reshape(-1, nbits), np.asarray(bits_y).reshape(-1, nbits)]
     if keep is None:
         keep = np.ones(len(rx[0]), dtype=bool)
     errors = 0
@@ -51,7 +54,10 @@ def measure(hard_x, hard_y, bits_x, bits_y, keep=None):
         wrong = (r != t)[keep]
         errors += int(wrong.sum())
         burst_count += bursts(wrong.reshape(-1))
-    total = 2 * 2 * int(keep.sum())
+    if bits_per_symbol is None:
+        total = 2 * nbits * int(keep.sum())
+    else:
+        total = 2 * int(np.asarray(bits_per_symbol).reshape(-1)[keep].sum())
     ber = errors / total if total else math.nan
     return {"bits": total, "errors": errors, "ber": ber, "bursts": burst_count}
 
@@ -103,9 +109,14 @@ def main():
     args = parser.parse_args()
     folder = pathlib.Path(args.case)
     tx = np.load(folder / "tx.npz")
-    bits_x = tx["bits_x"].reshape(-1, cm.LANES, 2)
-    bits_y = tx["bits_y"].reshape(-1, cm.LANES, 2)
+    nbits = tx["bits_x"].shape[-1]
+    bits_x = tx["bits_x"].reshape(-1, cm.LANES, nbits)
+    bits_y = tx["bits_y"].reshape(-1, cm.LANES, nbits)
     pilot = tx["pilot"]
+    per_symbol = np.where(tx["qam"], 4, 2).reshape(-1, cm.LANES) if "qam" in tx else None
+    if "diff" in tx and bool(tx["diff"]):
+        # decoded pilot lanes carry no data
+        args.data_only = True
 
     engine, out, _, _ = cm.run_stim((folder / "stim.txt").read_text().splitlines())
     rows = []
@@ -119,7 +130,8 @@ def main():
         rows.append(("float", idx, fo["hard_x"], fo["hard_y"]))
     for name, idx, hx, hy in rows:
         keep = keep_mask(idx, pilot, args.skip, args.data_only)
-        result = measure(hx, hy, bits_x[idx], bits_y[idx], keep)
+        result = measure(hx, hy, bits_x[idx], bits_y[idx], keep,
+                         None if per_symbol is None else per_symbol[idx])
         q = q_from_ber(result["ber"]) if result["bits"] else math.nan
         print(f"{name}: beats {len(idx)} bits {result['bits']} errors {result['errors']} "
               f"ber {result['ber']:.3e} q {q:.2f} dB bursts {result['bursts']}")

@@ -1,4 +1,5 @@
 """Self-test of the reference model, run with pytest or as a plain script."""
+import math
 import pathlib
 import re
 import sys
@@ -15,16 +16,18 @@ import metrics  # noqa: E402
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 
-def run_channel(chan, beta, lag, delta=0, u_shift=8, spacing=32, pilot_seed=1, gaps=None, skip_program=False):
+def run_channel(chan, beta, lag, delta=0, u_shift=8, spacing=32, pilot_seed=1, gaps=None, skip_program=False,
+                mode=0, freq=0):
     engine = cm.Engine()
     if not skip_program:
+        engine.write(cm.ADDR_FREQ, freq)
         for j, value in enumerate(ch.beta_table(beta)):
             engine.write(cm.ADDR_BETA + 4 * j, value)
         for i, value in enumerate(ch.pilot_table(pilot_seed)):
             engine.write(cm.ADDR_PILOT + 4 * i, value)
         engine.write(cm.ADDR_EST, lag | (u_shift << 8))
         engine.write(cm.ADDR_DELTA, delta & cm.DELTA_MASK)
-        engine.write(cm.ADDR_MODE, 0x10 if spacing == 64 else 0)
+        engine.write(cm.ADDR_MODE, (0x10 if spacing == 64 else 0) | mode)
         engine.write(cm.ADDR_CTRL, 1)
     for m in range(chan.nbeats):
         engine.beat(gaps[m] if gaps else 0, *chan.beat(m))
@@ -183,6 +186,7 @@ def test_cases_reproduce_from_stimulus():
         if definition["name"] == "gaps_0_to_4":
             stalled = make_cases.load_definitions(["gaps_stalled"])[0]
             assert make_cases.build(stalled)[3] == expect
+        assert make_cases.same_expect_holds(definition), definition["name"]
 
 
 def test_gaps_change_output_only_through_near():
@@ -194,6 +198,222 @@ def test_gaps_change_output_only_through_near():
     c = cm.run_bittrue(run_channel(chan, beta, 8, gaps=ch.gap_pattern(200, (0, 3))).records)
     assert cm.pack_out_beats(a) == cm.pack_out_beats(b)
     assert cm.pack_out_beats(a) != cm.pack_out_beats(c)
+
+
+# 16QAM, differential decoding and the frequency loop
+
+RS8 = 1 << 21  # Rs/8 in units of 2^-24 turn per symbol
+
+
+def skip_keep(chan, skip, data_only=False):
+    keep = np.zeros(chan.nbeats * cm.LANES, dtype=bool)
+    keep[skip * cm.LANES:] = True
+    if data_only:
+        keep &= ~chan.pilot
+    return keep
+
+
+def test_differential_ber_about_twice_coherent():
+    # same noise, zero linewidth, with and without precoding; pilots left out of both counts
+    run = ch.FrameRun(start=0, period=2048, spacing=32, pilot_seed=5)
+    results = {}
+    for diff in (False, True):
+        chan = ch.generate(1500, 17, q_db=8, freq=3000 / float(1 << 24), phase0=0.7, runs=[run], diff=diff)
+        engine = run_channel(chan, ch.beta_from(1e-5, 8), 8, 3000, pilot_seed=5, mode=2 if diff else 0)
+        out = cm.run_bittrue(engine.records)
+        results[diff] = metrics.measure(out["hard_x"], out["hard_y"], chan.bits_x, chan.bits_y,
+                                        skip_keep(chan, 50, data_only=True))
+    coherent, differential = results[False]["errors"], results[True]["errors"]
+    ratio = differential / coherent
+    # Poisson spread of the ratio from both counts; 4 sigma either side of 2
+    sigma = ratio * math.sqrt(1 / coherent + 1 / differential)
+    print(f"differential: coherent errors {coherent}, differential errors {differential}, ratio {ratio:.3f}, "
+          f"tolerance 2 +- {4 * sigma:.3f} (4 sigma), theory per bit {ch.ber_from_q(8):.3e}")
+    assert abs(ratio - 2) < 4 * sigma
+    assert abs(results[False]["ber"] - ch.ber_from_q(8)) < 0.15 * ch.ber_from_q(8)
+
+
+def loop_run(nbeats, seed, freq_rs8, gain, delta=0, q_db=10, linewidth_t=1e-4, keep_delta=0):
+    run = ch.FrameRun(start=0, period=2048, spacing=32, pilot_seed=6)
+    chan = ch.generate(nbeats, seed, q_db=q_db, linewidth_t=linewidth_t, freq=freq_rs8 / 8, phase0=0.3, runs=[run])
+    engine = run_channel(chan, ch.beta_from(max(linewidth_t, 1e-5), q_db), 8, delta, pilot_seed=6,
+                         freq=1 | (gain << 4) | (keep_delta << 8))
+    return chan, engine
+
+
+def settle_beat(delta, target, tolerance):
+    """First beat from which delta stays within tolerance of target, modulo a quarter turn."""
+    error = (np.asarray(delta) - target + (1 << 21)) % (1 << 22) - (1 << 21)
+    outside = np.flatnonzero(np.abs(error) >= tolerance)
+    return 0 if len(outside) == 0 else int(outside[-1]) + 1
+
+
+def test_freq_loop_acquires_within_bound():
+    summary = []
+    for gain, freq_rs8, seed in ((0, 0.6, 31), (0, -0.9, 32), (2, 0.6, 33), (2, -0.95, 34)):
+        bound = 40 * 2 ** (5 + gain)
+        chan, engine = loop_run(bound + 200, seed, freq_rs8, gain)
+        out = cm.run_bittrue(engine.records)
+        flt = cm.run_float(engine.records, chan.x_float, chan.y_float)
+        target = freq_rs8 * RS8
+        # the band is wide enough for the loop's own noise at mu = 2^-5 and Q = 10 dB
+        settled = settle_beat(out["delta"], target, 0.05 * RS8)
+        settled_float = settle_beat(flt["delta"] * (1 << 24), target, 0.05 * RS8)
+        summary.append(f"gain {gain} offset {freq_rs8} Rs/8: settled at beat {settled} (float {settled_float}), "
+                       f"bound {bound}")
+        assert settled <= bound and settled_float <= bound, summary[-1]
+        keep = skip_keep(chan, bound)
+        ber = metrics.measure(out["hard_x"], out["hard_y"], chan.bits_x, chan.bits_y, keep)["ber"]
+        assert ber < 3 * ch.ber_from_q(10), (summary[-1], ber)
+    print("frequency loop acquisition (within 5% of Rs/8 from then on): " + "; ".join(summary))
+
+
+def test_freq_loop_never_settles_outside_range():
+    # offsets at the edge of the range, and loads at the far edge that pull across the wrap
+    summary = []
+    for freq_rs8, delta, seed in ((0.98, 0, 41), (-0.98, 0, 42), (0.98, -RS8, 43), (-0.98, RS8 - 1, 44),
+                                  (0.99, -RS8 + 1000, 45)):
+        chan, engine = loop_run(1200, seed, freq_rs8, 0, delta=delta, q_db=11)
+        out = cm.run_bittrue(engine.records)
+        flt = cm.run_float(engine.records, chan.x_float, chan.y_float)
+        assert out["delta"].min() >= -RS8 and out["delta"].max() < RS8
+        assert flt["delta"].min() >= -0.125 and flt["delta"].max() < 0.125
+        target = freq_rs8 * RS8
+        tail = out["delta"][-300:]
+        summary.append(f"{freq_rs8} Rs/8 from {delta}: last 300 beats {tail.min()}..{tail.max()}, target {target:.0f}")
+        # f - Rs/4 would be 200% of Rs/8 away, so 5% tells the two apart with room for the loop noise
+        assert np.all(np.abs(tail - target) < 0.05 * RS8), summary[-1]
+        assert np.all(np.abs(flt["delta"][-300:] * (1 << 24) - target) < 0.05 * RS8), summary[-1]
+    print("frequency loop at the edge: " + "; ".join(summary))
+
+
+def test_freq_loop_update_lands_k_plus_one_beats_later():
+    chan, engine = loop_run(200, 51, 0.3, 0)
+    out = cm.run_bittrue(engine.records, trace=True)
+    step = np.diff(out["delta"])
+    expected = cm.wrap_delta(out["update"][:-1 - cm.K_DELAY].astype(np.int64))
+    assert np.array_equal(step[cm.K_DELAY:], expected)
+    assert not step[:cm.K_DELAY].any()
+
+
+def test_freq_loop_gap_cases_are_sensitive_to_near():
+    definition = make_cases.load_definitions(["freq_loop_gaps_a"])[0]
+    base = make_cases.build(definition)[3]
+    far = dict(definition, gaps=[0, 3])
+    assert make_cases.build(far)[3] != base
+
+
+def test_zero_input_holds_delta_and_counts_no_slip():
+    definition = make_cases.load_definitions(["freq_loop_zero_input"])[0]
+    builder, chan, out, _ = make_cases.build(definition)
+    first, end = definition["channel"]["zero"][0]
+    delta = out["delta"]
+    held = delta[first + cm.K_DELAY:end + cm.K_DELAY + 1]
+    assert np.all(held == held[0]), "delta moved without signal"
+    assert not out["signal"][first:end].any()
+    assert not out["slip"][first:].any()
+    assert not (out["pilot_error_x"][first:] | out["pilot_error_y"][first:]).any()
+    keep = skip_keep(chan, end + 5)
+    errors = metrics.measure(out["hard_x"], out["hard_y"], chan.bits_x, chan.bits_y, keep)
+    print(f"zero input: delta held at {held[0]} over beats {first + cm.K_DELAY}..{end + cm.K_DELAY}, "
+          f"errors after recovery {errors['errors']} of {errors['bits']}")
+    assert errors["ber"] < 1e-4
+
+
+def ideal_16qam_bits(chan):
+    """Slices the unquantized received symbols derotated by the true carrier phase."""
+    rows = []
+    for sym in (chan.x_float.reshape(-1), chan.y_float.reshape(-1)):
+        sym = sym * np.exp(-1j * chan.phase)
+        level = ch.AMPLITUDE * 2 / 3
+        rows.append(np.stack([sym.real < 0, sym.imag < 0, np.abs(sym.real) > level,
+                              np.abs(sym.imag) > level], axis=-1).astype(np.int64))
+    return rows
+
+
+def test_16qam_noise_free_and_against_float_at_q11():
+    definition = make_cases.load_definitions(["qam16_basic"])[0]
+    builder, chan, out, _ = make_cases.build(definition)
+    quiet_end = definition["channel"]["quiet"][0][1]
+    quiet = np.zeros(chan.nbeats * cm.LANES, dtype=bool)
+    quiet[50 * cm.LANES:quiet_end * cm.LANES] = True
+    clean = metrics.measure(out["hard_x"], out["hard_y"], chan.bits_x, chan.bits_y, quiet)
+    assert clean["errors"] == 0, clean
+    noisy = skip_keep(chan, quiet_end + 20, data_only=True)
+    got = metrics.measure(out["hard_x"], out["hard_y"], chan.bits_x, chan.bits_y, noisy)
+    flt = cm.run_float(builder.engine.records, chan.x_float, chan.y_float)
+    ref = metrics.measure(flt["hard_x"], flt["hard_y"], chan.bits_x, chan.bits_y, noisy)
+    ideal_x, ideal_y = ideal_16qam_bits(chan)
+    ideal = sum(int((i != t)[noisy].sum()) for i, t in ((ideal_x, chan.bits_x), (ideal_y, chan.bits_y)))
+    print(f"16QAM at Q 11 dB: bit-true errors {got['errors']}, float {ref['errors']}, known-phase slicer {ideal}, "
+          f"of {got['bits']} bits")
+    assert ideal > 20
+    assert got["errors"] < 1.3 * ref["errors"] + 10
+    assert ref["errors"] < 5 * ideal
+
+
+def test_mode_switch_decodes_across_switches():
+    definition = make_cases.load_definitions(["mode_switch"])[0]
+    builder, chan, out, _ = make_cases.build(definition)
+    lanes = {r.symbol_lane for r in builder.engine.records if r.symbol_lane < cm.LANES}
+    assert {0, 1, 20} <= lanes
+    keep = skip_keep(chan, 10, data_only=True)
+    errors = metrics.measure(out["hard_x"], out["hard_y"], chan.bits_x, chan.bits_y, keep, chan.bits_per_symbol)
+    print(f"mode switch: errors {errors['errors']} of {errors['bits']}, slips {int(out['slip'].sum())}")
+    assert errors["ber"] < 1e-4 and not out["slip"][10:].any()
+
+
+def test_larger_u_shift_after_a_switch_above_lane_0():
+    definition = make_cases.load_definitions(["mode_switch"])[0]
+    builder, _, _, _ = make_cases.build(definition)
+    arr = cm._Arrays(builder.engine.records)
+    for m, r in enumerate(builder.engine.records):
+        if 0 < r.symbol_lane < cm.LANES:
+            expect = np.where(arr.lane < r.symbol_lane, r.est.u_shift, max(r.est.u_shift, r.symbol_new.u_shift))
+            assert np.array_equal(arr.shift_lane[m], expect)
+            assert arr.u_shift[m + 1] == r.symbol_new.u_shift
+
+
+class _LaneSettings:
+    """Stands in for the per-lane settings of one beat in hard_decisions."""
+
+    def __init__(self, lanes, mod, diff):
+        self.mod = np.full((1, lanes), mod)
+        self.diff = np.full((1, lanes), diff)
+        self.slice_level = np.full((1, lanes), 30)
+
+    @staticmethod
+    def previous_lane(values):
+        return np.concatenate([np.zeros((1, 1), dtype=values.dtype), values[:, :-1]], axis=1)
+
+
+def test_hard_decision_mapping():
+    re = np.array([[-45, -15, 15, 45]])
+    im = np.array([[45, -45, 15, -15]])
+    hard = cm.hard_decisions(re, im, _LaneSettings(4, True, False))[0]
+    # levels -3, -1, +1, +3 give bits 2 and 0 of 11, 01, 00, 10
+    assert [(h >> 2 & 1, h & 1) for h in hard] == [(1, 1), (0, 1), (0, 0), (1, 0)]
+    assert [(h >> 3 & 1, h >> 1 & 1) for h in hard] == [(1, 0), (1, 1), (0, 0), (0, 1)]
+    assert list(cm.hard_decisions(re, im, _LaneSettings(4, False, False))[0]) == [1, 3, 0, 2]
+    # quadrants 1, 2, 0, 3 after 0 differ by 1, 1, 2, 3, which Gray gives as 01, 01, 11, 10
+    assert list(cm.hard_decisions(re, im, _LaneSettings(4, False, True))[0]) == [1, 1, 3, 2]
+    assert list(cm.hard_decisions(re, im, _LaneSettings(4, True, True))[0] & 0xC) == list(hard & 0xC)
+
+
+def test_status_signal_readback():
+    engine = cm.Engine()
+    assert engine.read(cm.ADDR_STATUS).data == 0
+    chan = ch.generate(60, 3, q_db=12, zero=[(30, 60)])
+    for m in range(25):
+        engine.beat(0, *chan.beat(m))
+    assert engine.read(cm.ADDR_STATUS).data & 8 and engine.read(cm.ADDR_STATUS).mask & 8
+    for m in range(25, 40):
+        engine.beat(0, *chan.beat(m))
+    assert not engine.read(cm.ADDR_STATUS).mask & 8
+    for m in range(40, 60):
+        engine.beat(0, *chan.beat(m))
+    status = engine.read(cm.ADDR_STATUS)
+    assert status.mask & 8 and not status.data & 8
 
 
 def main():

@@ -1,0 +1,343 @@
+#!/usr/bin/env python3
+"""Measures the accuracy, slip and polarization-offset targets on the beats the RTL delivered."""
+import argparse
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import channel as ch  # noqa: E402
+import cpr_model as cm  # noqa: E402
+import make_cases as mc  # noqa: E402
+import metrics as mt  # noqa: E402
+import targets  # noqa: E402
+
+LANES = cm.LANES
+
+# Accuracy
+Q_LIMIT_DB = 0.3
+SKIP_BEATS = 4  # the first pilot settles the quadrant
+MIN_ERRORS = 1000  # fewer errors than this give no meaningful Q
+
+# A pilot interval counts as being in the right quadrant when at least this share of its symbols are
+# rotated by zero against the transmitted ones. A whole interval in the wrong quadrant scores near 0, and
+# noise at Q = 9 dB rotates about 1 symbol in 200.
+RIGHT_SHARE = 0.75
+
+
+class Delivered:
+    """The beats of received.txt, each mapped to its index in the stimulus."""
+
+    def __init__(self, folder):
+        stim = (folder / "stim.txt").read_text().splitlines()
+        self.expected = sum(1 for line in stim if line.startswith("B "))
+        if any(line.startswith("X") for line in stim):
+            raise ValueError("target cases have no reset")
+        path = folder / "received.txt"
+        if not path.exists():
+            raise FileNotFoundError(f"{path} is missing, so the simulation did not run")
+        lines = path.read_text().split()
+        if len(lines) > self.expected:
+            raise ValueError("received.txt holds more beats than the stimulus")
+        beats = [cm.unpack_out_beat(line) for line in lines]
+        self.n = len(beats)
+        self.hard_x = np.array([b["hard_x"] for b in beats]).reshape(self.n, LANES)
+        self.hard_y = np.array([b["hard_y"] for b in beats]).reshape(self.n, LANES)
+        self.slip = np.array([b["slip"] for b in beats], dtype=bool)
+
+    @property
+    def complete(self):
+        return self.n == self.expected
+
+
+def load_definition(name):
+    definition = targets.find(name)
+    if definition is None:
+        found = mc.load_definitions([name])
+        if not found:
+            raise ValueError(f"no definition for case {name}")
+        definition = found[0]
+    return definition
+
+
+def qpsk_bits(bits):
+    """Transmitted sign bits as (beats, LANES, 2), whatever other bit columns the channel keeps."""
+    bits = np.asarray(bits)
+    return bits.reshape(-1, LANES, bits.shape[-1])[..., :2]
+
+
+def quadrant_of_bits(bits):
+    """Quadrant number of (in-phase sign, quadrature sign) bit pairs, as the interface numbers them."""
+    b0 = bits[..., 0].astype(np.int64)
+    b1 = bits[..., 1].astype(np.int64)
+    return (b1 << 1) | (b0 ^ b1)
+
+
+def rotation(hard, bits):
+    """Quarter turns by which each delivered symbol is rotated against the transmitted one."""
+    return (quadrant_of_bits(mt.hard_bits(hard)) - quadrant_of_bits(bits.reshape(-1, 2))) & 3
+
+
+def print_table(header, rows):
+    widths = [max(len(str(r[i])) for r in [header] + rows) for i in range(len(header))]
+    for row in [header] + rows:
+        print("  " + "  ".join(str(v).rjust(w) for v, w in zip(row, widths)))
+
+
+# Target 1: QPSK accuracy
+
+def check_accuracy(folder, definition, delivered):
+    spec = definition["channel"]
+    program = definition["script"][0]
+    q_db = spec["q_db"]
+    linewidth = spec.get("linewidth_t", 0.0)
+    beta = min(ch.beta_from(linewidth, q_db), 255.0 / 256.0)
+    tx = np.load(folder / "tx.npz")
+    bits_x = qpsk_bits(tx["bits_x"])
+    bits_y = qpsk_bits(tx["bits_y"])
+    pilot = tx["pilot"]
+
+    # The float64 model runs the same stimulus with the unquantized pole of the same setting
+    engine, bittrue, _, _ = cm.run_stim((folder / "stim.txt").read_text().splitlines())
+    floating = cm.run_float(engine.records, beta=beta)
+
+    # Every source is judged on the data symbols the RTL delivered
+    index = np.arange(delivered.n)
+    keep = mt.keep_mask(index, pilot, SKIP_BEATS, data_only=True)
+    results = {}
+    for source, hx, hy in (("rtl", delivered.hard_x, delivered.hard_y),
+                           ("bit-true", bittrue["hard_x"][:delivered.n], bittrue["hard_y"][:delivered.n]),
+                           ("float64", floating["hard_x"][:delivered.n], floating["hard_y"][:delivered.n])):
+        result = mt.measure(hx, hy, bits_x[index], bits_y[index], keep)
+        result["q"] = mt.q_from_ber(result["ber"]) if result["bits"] else math.nan
+        results[source] = result
+
+    print(f"QPSK accuracy: Q {q_db} dB, linewidth x T {linewidth:g}, beta {beta:.6f}, D {program['lag']}, "
+          f"P {program['spacing']}, beats {delivered.n} of {delivered.expected}, first {SKIP_BEATS} left out")
+    flags = {"rtl": int(np.sum(delivered.slip)), "bit-true": int(np.sum(bittrue["slip"][:delivered.n])),
+             "float64": int(np.sum(floating["slip"][:delivered.n]))}
+    rows = [[name, r["bits"], r["errors"], f"{r['ber']:.4e}", f"{r['q']:.3f}", r["bursts"], flags[name]]
+            for name, r in results.items()]
+    print_table(["source", "bits", "errors", "BER", "Q dB", "bursts>=11", "slip beats"], rows)
+    difference = results["rtl"]["q"] - results["float64"]["q"]
+    print(f"  Q rtl - Q float64: {difference:+.3f} dB (limit {Q_LIMIT_DB} dB)")
+    print(f"  bursts of {mt.BURST_BITS} or more bit errors: rtl {results['rtl']['bursts']}, "
+          f"bit-true {results['bit-true']['bursts']}")
+
+    failures = []
+    if not delivered.complete:
+        failures.append("the RTL delivered only part of the stimulus")
+    if results["float64"]["errors"] < MIN_ERRORS:
+        failures.append(f"fewer than {MIN_ERRORS} errors in the float64 model")
+    if not abs(difference) <= Q_LIMIT_DB:
+        failures.append(f"Q differs by {difference:+.3f} dB")
+    if results["rtl"]["bursts"] != results["bit-true"]["bursts"]:
+        failures.append("burst counts differ")
+    return failures
+
+
+# Pilot intervals and their quadrant
+
+class Intervals:
+    """The symbols from one known pilot up to the next, and whether each polarization is in the right
+    quadrant there. Quadrants change only at pilots, so one verdict holds for a whole interval."""
+
+    def __init__(self, delivered, folder):
+        tx = np.load(folder / "tx.npz")
+        symbols = delivered.n * LANES
+        self.pilots = np.flatnonzero(tx["pilot"][:symbols])
+        self.starts = np.r_[0, self.pilots] if self.pilots[0] > 0 else self.pilots
+        self.ends = np.r_[self.starts[1:], symbols]
+        self.right = {}
+        for pol, hard in (("x", delivered.hard_x), ("y", delivered.hard_y)):
+            rot = rotation(hard, qpsk_bits(tx[f"bits_{pol}"])[:delivered.n])
+            zero = np.r_[0, np.cumsum(rot == 0)]
+            share = (zero[self.ends] - zero[self.starts]) / (self.ends - self.starts)
+            self.right[pol] = share >= RIGHT_SHARE
+
+    def nth_pilot(self, position, n):
+        """The n-th known pilot (1 for the first) at or after a symbol position."""
+        k = np.searchsorted(self.pilots, position) + n - 1
+        return int(self.pilots[k]) if k < len(self.pilots) else None
+
+    def corrected_from(self, start, end, pols):
+        """The first pilot at or after start from which every interval that ends by end is in the right
+        quadrant for the given polarizations, or None."""
+        inside = np.flatnonzero((self.starts >= start) & (self.ends <= end) & np.isin(self.starts, self.pilots))
+        if inside.size == 0:
+            return None
+        right = np.ones(inside.size, dtype=bool)
+        for pol in pols:
+            right &= self.right[pol][inside]
+        if not right[-1]:
+            return None
+        wrong = np.flatnonzero(~right)
+        first = inside[wrong[-1] + 1] if wrong.size else inside[0]
+        return int(self.starts[first])
+
+    def wrong_between(self, start, end, pol):
+        """Intervals in the wrong quadrant for one polarization among those that end after start and by
+        end. The interval that holds the next injection is left to that injection."""
+        window = (self.ends > start) & (self.ends <= end)
+        return int(np.sum(window & ~self.right[pol]))
+
+
+# Target 2: common slips
+
+def check_slips(folder, definition, delivered):
+    # Each injected slip at symbol s must be corrected within P + D symbols: there is a known pilot c with
+    # c - s <= P + D such that every pilot interval from c up to the next slip is in the right quadrant on
+    # both polarizations, and the slip flag is set on the output beat that holds pilot c. Quadrants change
+    # only at pilots, so this is the same as every output symbol from s + P + D on being in the right
+    # quadrant. The delay reported is c - s. Half-turn slips also leave bursts of bit errors, which the RTL
+    # and the bit-true model must count alike.
+    program = definition["script"][0]
+    spacing = program["spacing"]
+    lag = program["lag"]
+    limit = spacing + lag
+    slips = definition["channel"]["slips"]
+    symbols = delivered.n * LANES
+    intervals = Intervals(delivered, folder)
+
+    delays = []
+    late = []
+    unflagged = []
+    first_pilot = 0
+    for i, (position, quarters) in enumerate(slips):
+        end = slips[i + 1][0] if i + 1 < len(slips) else symbols
+        corrected = intervals.corrected_from(position, end, ("x", "y"))
+        delay = corrected - position if corrected is not None else math.inf
+        delays.append(delay)
+        if delay > limit:
+            late.append((position, quarters, delay))
+            continue
+        if corrected == intervals.nth_pilot(position, 1):
+            first_pilot += 1
+        if not delivered.slip[corrected // LANES]:
+            unflagged.append((position, quarters, corrected))
+
+    # Bursts against the bit-true model
+    tx = np.load(folder / "tx.npz")
+    _, bittrue, _, _ = cm.run_stim((folder / "stim.txt").read_text().splitlines())
+    index = np.arange(delivered.n)
+    keep = mt.keep_mask(index, tx["pilot"], SKIP_BEATS, data_only=True)
+    bits_x = qpsk_bits(tx["bits_x"])[index]
+    bits_y = qpsk_bits(tx["bits_y"])[index]
+    bursts_rtl = mt.measure(delivered.hard_x, delivered.hard_y, bits_x, bits_y, keep)["bursts"]
+    bursts_model = mt.measure(bittrue["hard_x"][:delivered.n], bittrue["hard_y"][:delivered.n], bits_x, bits_y,
+                              keep)["bursts"]
+
+    # Before the first slip the output must already be right, from the second pilot on
+    settle = intervals.nth_pilot(0, 2)
+    wrong_before = sum(intervals.wrong_between(settle, slips[0][0], pol) for pol in ("x", "y"))
+
+    in_time = len(slips) - len(late)
+    finite = [d for d in delays if d != math.inf]
+    print(f"Common slips: Q {definition['channel']['q_db']} dB, linewidth x T "
+          f"{definition['channel']['linewidth_t']:g}, P {spacing}, D {lag}, limit P + D = {limit} symbols, "
+          f"beats {delivered.n} of {delivered.expected}")
+    counts = ", ".join(f"{sum(1 for _, q in slips if q == k)} of {k}" for k in (1, 2, 3))
+    rows = [
+        ["slips injected", f"{len(slips)} ({counts} quarter turns)"],
+        ["corrected in time", in_time],
+        ["corrected at the first pilot", first_pilot],
+        ["slip flag set at the correcting pilot", in_time - len(unflagged)],
+        ["worst delay, symbols", max(delays) if delays else "none"],
+        ["mean delay, symbols", f"{np.mean(finite):.1f}" if finite else "none"],
+        ["wrong intervals before the first slip", wrong_before],
+        [f"bursts of {mt.BURST_BITS} or more bit errors, rtl", bursts_rtl],
+        [f"bursts of {mt.BURST_BITS} or more bit errors, bit-true", bursts_model],
+    ]
+    print_table(["measure", "value"], rows)
+    for position, quarters, delay in late[:10]:
+        print(f"  late: slip of {quarters} at symbol {position}, delay {delay}")
+    for position, quarters, corrected in unflagged[:10]:
+        print(f"  no slip flag: slip of {quarters} at symbol {position}, corrected at pilot {corrected}")
+
+    failures = []
+    if not delivered.complete:
+        failures.append("the RTL delivered only part of the stimulus")
+    if late:
+        failures.append(f"{len(late)} slips not corrected within {limit} symbols")
+    if unflagged:
+        failures.append(f"{len(unflagged)} corrections without the slip flag")
+    if wrong_before:
+        failures.append("output in the wrong quadrant before the first slip")
+    if bursts_rtl != bursts_model:
+        failures.append("burst counts differ")
+    return failures
+
+
+# Target 3: single-polarization offsets
+
+def check_polarizations(folder, definition, delivered):
+    # An offset injected on one polarization at symbol s must be corrected exactly at the second known pilot
+    # at or after s: every pilot interval of that polarization from that pilot up to the next injection is
+    # in the right quadrant and the one before it is not, and the slip flag is set on the beat that holds
+    # the pilot. The other polarization must be in the right quadrant in every interval from s up to the
+    # next injection (every interval that ends after s and by the interval holding the next injection).
+    rotations = definition["channel"]["pol_rotations"]
+    symbols = delivered.n * LANES
+    intervals = Intervals(delivered, folder)
+
+    rows = []
+    failures = []
+    for i, (position, pol, quarters) in enumerate(rotations):
+        other = "y" if pol == "x" else "x"
+        end = rotations[i + 1][0] if i + 1 < len(rotations) else symbols
+        expected = intervals.nth_pilot(position, 2)
+        corrected = intervals.corrected_from(position, end, (pol,))
+        disturbed = intervals.wrong_between(position, end, other)
+        flagged = corrected is not None and bool(delivered.slip[corrected // LANES])
+        at = "never"
+        if corrected is not None:
+            count = np.searchsorted(intervals.pilots, corrected) - np.searchsorted(intervals.pilots, position)
+            at = f"pilot {int(count) + 1}"
+        ok = corrected == expected and flagged and disturbed == 0
+        rows.append([pol.upper(), quarters, position, expected, corrected if corrected is not None else "-", at,
+                     "yes" if flagged else "no", disturbed, "met" if ok else "MISSED"])
+        if not ok:
+            failures.append(f"offset of {quarters} on {pol.upper()} at symbol {position}")
+
+    print(f"Single-polarization offsets: Q {definition['channel']['q_db']} dB, linewidth x T "
+          f"{definition['channel']['linewidth_t']:g}, P {definition['script'][0]['spacing']}, "
+          f"D {definition['script'][0]['lag']}, beats {delivered.n} of {delivered.expected}")
+    print_table(["pol", "quarters", "symbol", "second pilot", "corrected at", "counted", "slip flag",
+                 "other pol wrong intervals", "result"], rows)
+    if not delivered.complete:
+        failures.insert(0, "the RTL delivered only part of the stimulus")
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", help="case folder holding stim.txt, tx.npz and the RTL's received.txt")
+    args = parser.parse_args()
+    folder = pathlib.Path(args.case)
+    name = folder.name
+    try:
+        definition = load_definition(name)
+        delivered = Delivered(folder)
+        if delivered.n == 0:
+            raise ValueError("the RTL delivered no beat")
+        if name.startswith("target_accuracy"):
+            failures = check_accuracy(folder, definition, delivered)
+        elif name.startswith("target_slips"):
+            failures = check_slips(folder, definition, delivered)
+        elif name.startswith("target_pol"):
+            failures = check_polarizations(folder, definition, delivered)
+        else:
+            raise ValueError(f"{name} is not a target case")
+    except (OSError, ValueError, KeyError, IndexError) as error:
+        print(f"TARGET NOT MEASURED {name}: {error}")
+        return 1
+    for failure in failures:
+        print(f"  missed: {failure}")
+    print(f"TARGET {'MISSED' if failures else 'MET'} {name}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
