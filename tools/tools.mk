@@ -14,6 +14,18 @@ SYNTH := gatesyn
 # $(call elab_check,TOP,FILE LIST)
 elab_check = $(SYNTH) lint --top $(1) --rules chip --no-latches -F $(2)
 
+# Synthesis at the slow corner: RVT cells, with the platform's barred cells
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_THREADS ?= $(JOBS)
+# $(call synth_run,TOP,FILE LIST,SDC,OUT,KEPT MODULES): netlist and reports in OUT, log on standard output
+synth_run = $(SYNTH) tools/synth.tcl top=$(1) files=$(2) sdc=$(3) out=$(4) threads=$(SYNTH_THREADS) \
+  "libs=$(SYNTH_LIBS)" "dont_use=$(SYNTH_DONT_USE)" "keep=$(5)"
+
 # Router and equivalence checker
 PNR := laypnr
 EQUIV := eqcheck
