@@ -93,7 +93,9 @@ module cpr_freq #(
   phase_t delta_step;
   phase_t phase_q;
 
-  update_t queue_q[Delay];
+  // Sized to the whole pointer range so that no read can index past the end; the pointers wrap at
+  // Delay - 1, so the entries above it are never written and synthesis removes them
+  update_t queue_q[2**PointerWidth];
   pointer_t write_q;
   pointer_t read_q;
   fill_t fill_q;

@@ -99,15 +99,12 @@ module cpr_wiener #(
   endfunction
 
   // The state follows a U-shift change: rounded down for a larger shift, saturated up for a smaller one
-  function automatic state_t rescale(state_t value, shift_t old_shift, shift_t new_shift);
-    grow_t  grown;
-    shift_t distance;
+  function automatic state_t rescale(state_t value, logic shrink, logic expand, shift_t distance);
+    grow_t grown;
     grown = grow_t'(value);
-    if (new_shift > old_shift) begin
-      distance = new_shift - old_shift;
+    if (shrink) begin
       grown = (grown + (grow_t'(1) <<< (distance - 1))) >>> distance;
-    end else if (new_shift < old_shift) begin
-      distance = old_shift - new_shift;
+    end else if (expand) begin
       grown = grown <<< distance;
     end
     return saturate_state(grown);
@@ -136,8 +133,11 @@ module cpr_wiener #(
   head_row_t head_tap[1:WindowDepth];
 
   logic loop_switch;
-  shift_t loop_shift_q;
-  shift_t loop_old_shift_q;
+  shift_t loop_shift;
+  shift_t loop_old_shift;
+  logic loop_shrink_q;
+  logic loop_expand_q;
+  shift_t loop_distance_q;
   coef_row_t loop_beta_q;
   state_pair_t state_q;
   state_pair_t state_start;
@@ -216,6 +216,10 @@ module cpr_wiener #(
 
   assign power = {power_q, power_input};
 
+  // The rescale of the beat loop is decoded a stage early, so that only the shift itself sits in the loop
+  assign loop_shift = coef_set_q[set_q[ScanStages-1]].u_shift;
+  assign loop_old_shift = coef_set_q[!set_q[ScanStages-1]].u_shift;
+
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       power_q[1] <= power_input;
@@ -223,8 +227,10 @@ module cpr_wiener #(
         power_q[stage] <= power_q[stage-1];
       end
       loop_beta_q <= coef_set_q[set_q[ScanStages-1]].beta;
-      loop_shift_q <= coef_set_q[set_q[ScanStages-1]].u_shift;
-      loop_old_shift_q <= coef_set_q[!set_q[ScanStages-1]].u_shift;
+      loop_shrink_q <= loop_shift > loop_old_shift;
+      loop_expand_q <= loop_shift < loop_old_shift;
+      loop_distance_q <= (loop_shift > loop_old_shift) ? loop_shift - loop_old_shift :
+          loop_old_shift - loop_shift;
       window_beta_q <= coef_set_q[set_q[WindowStage-2]].beta;
     end
   end
@@ -323,7 +329,7 @@ module cpr_wiener #(
 
   for (genvar component = 0; component < Components; component++) begin : g_loop
     assign state_start[component] = loop_switch ? rescale(
-        state_q[component], loop_old_shift_q, loop_shift_q
+        state_q[component], loop_shrink_q, loop_expand_q, loop_distance_q
     ) : state_q[component];
 
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane

@@ -1,0 +1,349 @@
+#!/usr/bin/env python3
+"""Area, timing and filter-multiply table from the reports of one synthesis run."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+UM2_PER_MM2 = 1.0e6
+FILTER_INSTANCE = "u_wiener"
+PATH_LINES = 10
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file() or path.stat().st_size == 0:
+        raise ReportError(f"{path}: missing or empty")
+    return path.read_text()
+
+
+def module_base(name):
+    """Module name without the variant suffixes of synthesis (m__hash, m$v1, m$1)."""
+    return re.split(r"__|\$", name, maxsplit=1)[0]
+
+
+def parse_cell_usage(text):
+    """Own area and submodule counts of every module."""
+    modules = {}
+    hierarchy_area = None
+    current = None
+    for number, line in enumerate(text.splitlines(), 1):
+        header = re.match(r"^=== (.+) ===$", line)
+        if header:
+            current = None if header.group(1) == "design hierarchy" else header.group(1)
+            if current is not None:
+                modules[current] = {"area": None, "subs": {}}
+            continue
+        stripped = line.strip()
+        if not stripped:
+            continue
+        if current is None:
+            top_area = re.match(r"^Chip area for top module '\\?(.+)': ([0-9.eE+-]+)$", stripped)
+            if top_area:
+                hierarchy_area = float(top_area.group(2))
+            continue
+        own_area = re.match(r"^Chip area for module '\\?(.+)': ([0-9.eE+-]+)$", stripped)
+        if own_area:
+            if own_area.group(1) != current:
+                raise ReportError(f"cell usage line {number}: area of {own_area.group(1)} under {current}")
+            modules[current]["area"] = float(own_area.group(2))
+            continue
+        sub = re.match(r"^(\d+)\s+-\s+(\S+)$", stripped)
+        if sub and sub.group(2) not in ("ports", "submodules"):
+            modules[current]["subs"][sub.group(2)] = int(sub.group(1))
+            continue
+        if re.match(r"^(\d+)\s+(-|[0-9.]+)\s+(\S.*)$", stripped) or stripped.startswith("of which"):
+            continue
+        raise ReportError(f"cell usage line {number}: not understood: {stripped}")
+    for name, module in modules.items():
+        if module["area"] is None:
+            raise ReportError(f"cell usage: no area for module {name}")
+        for sub in module["subs"]:
+            if sub not in modules:
+                raise ReportError(f"cell usage: module {name} holds {sub}, which has no entry")
+    if hierarchy_area is None:
+        raise ReportError("cell usage: no area for the design hierarchy")
+    return modules, hierarchy_area
+
+
+def total_area(modules, name, memo):
+    if name not in memo:
+        module = modules[name]
+        memo[name] = module["area"] + sum(
+            count * total_area(modules, sub, memo) for sub, count in module["subs"].items()
+        )
+    return memo[name]
+
+
+def parse_words(text):
+    """Products of signals and kept instances of every module of the word-level design."""
+    modules = {}
+    current = None
+    for line in text.splitlines():
+        header = re.search(r"\bmodule\s+\\?(\S+?)\s*\(", line)
+        if header and not line.lstrip().startswith("assign"):
+            current = header.group(1)
+            modules[current] = {"products": 0, "subs": []}
+            continue
+        if current is None:
+            continue
+        if line.startswith("endmodule"):
+            current = None
+            continue
+        product = re.match(r"^\s*assign\s+\S+\s*=\s*(\S+)\s*\*\s*(\S+?)\s*;$", line)
+        if product:
+            # A product by a constant is built from shifted sums, so it is no multiply
+            if not any(re.match(r"^\d*'", operand) for operand in product.groups()):
+                modules[current]["products"] += 1
+            continue
+        plain = re.sub(r"\(\*.*?\*\)|@\*|@\(\*\)", "", line)
+        if "*" in plain:
+            # Index arithmetic scales by constants, which are no multiplies
+            scaled = re.sub(r"\*\s*\d*'[sS]?[bdhBDH][0-9a-fA-F_]+|[0-9]*'[sS]?[bdhBDH][0-9a-fA-F_]+\s*\*", "",
+                            plain)
+            if "*" in scaled:
+                raise ReportError(f"words: a product not understood: {line.strip()}")
+        placed = re.match(r"^\s+\\?(\S+)\s+\\?(\S+)\s*\(", line)
+        if placed and placed.group(1) not in ("assign", "always", "begin", "if", "else"):
+            modules[current]["subs"].append(placed.group(1))
+    if not modules:
+        raise ReportError("words: no module")
+    return modules
+
+
+def count_products(words, name, memo):
+    if name not in memo:
+        module = words[name]
+        memo[name] = module["products"] + sum(
+            count_products(words, sub, memo) for sub in module["subs"] if sub in words
+        )
+    return memo[name]
+
+
+def top_instances(netlist_path, top, modules):
+    """Instance name and module of every kept module placed in the top module."""
+    instances = []
+    in_top = False
+    with netlist_path.open() as netlist:
+        for line in netlist:
+            if line.startswith("module "):
+                in_top = re.match(r"^module\s+\\?(\S+?)\s*\(", line).group(1) == top
+                continue
+            if not in_top:
+                continue
+            if line.startswith("endmodule"):
+                break
+            placed = re.match(r"^\s+\\?(\S+)\s+\\?(\S+)\s*\($", line)
+            if placed and placed.group(1) in modules:
+                instances.append((placed.group(2), placed.group(1)))
+    if not instances:
+        raise ReportError(f"{netlist_path}: no kept module placed in {top}")
+    return instances
+
+
+def parse_results(text):
+    figures = {}
+    for key, pattern in (
+        ("cells", r"^cells (\d+)$"),
+        ("registers", r"^registers (\d+)$"),
+        ("area", r"^area ([0-9.]+)$"),
+        ("worst_slack", r"^worst slack (-?[0-9.]+)$"),
+        ("tns", r"^total negative slack (-?[0-9.]+)$"),
+        ("cpu", r"^cpu ([0-9.]+) s$"),
+        ("memory", r"^peak memory (\d+) MB$"),
+    ):
+        found = re.search(pattern, text, re.MULTILINE)
+        if not found:
+            raise ReportError(f"results: no line for {key}")
+        figures[key] = float(found.group(1))
+    return figures
+
+
+def parse_log(text):
+    result = re.search(
+        r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); the clock of (\d+) ps is "
+        r"(met with ([0-9.]+) ps to spare|missed by ([0-9.]+) ps)",
+        text,
+    )
+    if not result:
+        raise ReportError("log: no FLOW-040 line with cells, area and slack")
+    slack = float(result.group(6)) if result.group(6) else -float(result.group(7))
+    latest = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?);", text)
+    if not latest:
+        raise ReportError("log: no FLOW-046 line with the latest path")
+    return {
+        "cells": int(result.group(1)),
+        "area": float(result.group(3)),
+        "period": int(result.group(4)),
+        "slack": slack,
+        "latest_from": latest.group(1),
+        "latest_to": latest.group(2),
+        "out_of_reach": "[FLOW-042]" in text,
+    }
+
+
+def parse_endpoints(text):
+    paths = []
+    for number, line in enumerate(text.splitlines(), 1):
+        if not line.strip():
+            continue
+        found = re.match(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$", line)
+        if not found:
+            raise ReportError(f"endpoints line {number}: not understood: {line}")
+        paths.append((float(found.group(2)), found.group(3), found.group(1)))
+    if not paths:
+        raise ReportError("endpoints: no path")
+    return paths
+
+
+def parse_estimate(text):
+    """Latest paths by the layout estimate, worst first."""
+    paths = []
+    for line in text.splitlines():
+        if not line.startswith("Path from "):
+            continue
+        found = re.match(r"^Path from (\S+) to (\S+): starts at [0-9.]+, arrives at [0-9.]+, "
+                         r"is needed at [0-9.]+, slack (-?[0-9.]+)$", line)
+        if not found:
+            raise ReportError(f"estimate: not understood: {line}")
+        paths.append((float(found.group(3)), found.group(1), found.group(2)))
+    if not paths:
+        raise ReportError("estimate: no path")
+    return sorted(paths)
+
+
+def register_name(pin):
+    """A register's name without its bit, cell suffix and pin, to group the bits of one word."""
+    name = re.sub(r"\$_[A-Z0-9_]+_/[A-Z]+$", "", pin)
+    name = re.sub(r"/[A-Z]+$", "", name)
+    return re.sub(r"\[\d+\]$", "", name)
+
+
+def distinct_paths(paths, count):
+    """The worst path of each pair of start and end words."""
+    seen = set()
+    chosen = []
+    for slack, start, end in sorted(paths):
+        key = (register_name(start), register_name(end))
+        if key in seen:
+            continue
+        seen.add(key)
+        chosen.append((slack, start, end))
+        if len(chosen) == count:
+            break
+    return chosen
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", type=Path, required=True, help="folder of the run")
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--lanes", type=int, required=True)
+    parser.add_argument("--area-limit", type=float, required=True, help="mm2 of standard cells")
+    parser.add_argument("--multiply-limit", type=float, required=True,
+                        help="real filter multiplies per symbol per polarization")
+    parser.add_argument("--out", type=Path, required=True)
+    args = parser.parse_args()
+
+    try:
+        modules, hierarchy_area = parse_cell_usage(read(args.dir / "cell_usage.rpt"))
+        results = parse_results(read(args.dir / "results.rpt"))
+        log = parse_log(read(args.dir / "synth.log"))
+        endpoints = parse_endpoints(read(args.dir / "endpoints.rpt"))
+        words = parse_words(read(args.dir / "words.v"))
+        estimate = parse_estimate(read(args.dir / "estimate.rpt"))
+        seconds = int(read(args.dir / "wall_seconds.txt").strip())
+        netlist = args.dir / f"{args.top}.v"
+        read(netlist)
+        if args.top not in modules:
+            raise ReportError(f"cell usage: no entry for the top {args.top}")
+        instances = top_instances(netlist, args.top, modules)
+    except (ReportError, OSError, ValueError) as error:
+        print(f"synth_report: {error}", file=sys.stderr)
+        return 1
+
+    memo = {}
+    total = total_area(modules, args.top, memo)
+    if abs(total - hierarchy_area) > 1e-4 * hierarchy_area or abs(total - results["area"]) > 1e-4 * total:
+        print(f"synth_report: unit areas add up to {total:.1f} um2, the reports give {hierarchy_area:.1f} "
+              f"and {results['area']:.1f}", file=sys.stderr)
+        return 1
+
+    rows = [(name, module, total_area(modules, module, memo)) for name, module in instances]
+    glue = modules[args.top]["area"]
+    placed_subs = {}
+    for _, module in instances:
+        placed_subs[module] = placed_subs.get(module, 0) + 1
+    if placed_subs != modules[args.top]["subs"]:
+        print("synth_report: the netlist's instances in the top differ from the cell usage report",
+              file=sys.stderr)
+        return 1
+
+    products = {}
+    for name, module in instances:
+        if module_base(module) not in {module_base(word_module) for word_module in words}:
+            print(f"synth_report: module {module} of {name} is not in the word-level design", file=sys.stderr)
+            return 1
+        word_module = next(word_module for word_module in words
+                           if word_module == module or module_base(word_module) == module_base(module))
+        products[name] = count_products(words, word_module, {})
+    if FILTER_INSTANCE not in products:
+        print(f"synth_report: no instance {FILTER_INSTANCE} in {args.top}", file=sys.stderr)
+        return 1
+    multiplies = products[FILTER_INSTANCE]
+    if multiplies == 0:
+        print(f"synth_report: no product under {FILTER_INSTANCE}", file=sys.stderr)
+        return 1
+    per_lane = multiplies / args.lanes
+    # The joint filter serves both polarizations, so a beat carries 2 * lanes symbols
+    per_symbol = multiplies / (2 * args.lanes)
+
+    total_mm2 = total / UM2_PER_MM2
+    lines = []
+    lines.append(f"Synthesis of {args.top}, {args.lanes} lanes, slow corner, clock {log['period']} ps")
+    lines.append("")
+    lines.append("Area per unit (standard cells, hierarchy kept)")
+    lines.append(f"  {'instance':<18} {'module':<24} {'um2':>10} {'mm2':>8} {'share':>7}")
+    for name, module, area in sorted(rows, key=lambda row: -row[2]) + [("top level", args.top, glue)]:
+        lines.append(f"  {name:<18} {module:<24} {area:10.1f} {area / UM2_PER_MM2:8.4f} "
+                     f"{100 * area / total:6.1f}%")
+    lines.append(f"  {'total':<18} {'':<24} {total:10.1f} {total_mm2:8.4f}")
+    verdict = "met" if total_mm2 < args.area_limit else "MISSED"
+    lines.append(f"  target under {args.area_limit} mm2: {verdict}")
+    lines.append(f"  cells {int(results['cells'])}, registers {int(results['registers'])}")
+    lines.append("")
+    lines.append("Setup timing")
+    slack_word = "met" if log["slack"] >= 0 else "MISSED"
+    lines.append(f"  worst slack by the layout estimate: {log['slack']:.1f} ps ({slack_word})"
+                 + (", clock out of reach (FLOW-042)" if log["out_of_reach"] else ""))
+    lines.append("  latest paths by the layout estimate (slack ps, start -> end):")
+    for slack, start, end in estimate[:PATH_LINES]:
+        lines.append(f"    {slack:8.1f}  {start} -> {end}")
+    lines.append(f"  worst slack with ideal clocks and fan-out wires, before repair: "
+                 f"{results['worst_slack']:.1f} ps, total negative {results['tns']:.1f} ps")
+    lines.append("  worst paths before repair, one per pair of words (slack ps, start -> end):")
+    for slack, start, end in distinct_paths(endpoints, PATH_LINES):
+        lines.append(f"    {slack:8.1f}  {start} -> {end}")
+    lines.append("")
+    lines.append("Real multiplies (products of two signals in the word-level design)")
+    for name, module, _ in sorted(rows, key=lambda row: -products[row[0]]):
+        if products[name]:
+            lines.append(f"  {name:<18} {products[name]:6d}")
+    lines.append(f"  filter ({FILTER_INSTANCE}) per lane: {per_lane:.2f}")
+    verdict = "met" if per_symbol <= args.multiply_limit else "MISSED"
+    lines.append(f"  filter per symbol per polarization: {per_symbol:.2f} (target at most "
+                 f"{args.multiply_limit:g}: {verdict})")
+    lines.append("")
+    lines.append("Run")
+    lines.append(f"  wall time {seconds} s, cpu {results['cpu']:.0f} s, peak memory {int(results['memory'])} MB")
+
+    args.out.write_text("\n".join(lines) + "\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
