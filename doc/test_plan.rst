@@ -28,21 +28,62 @@ frame_starts          frame starts in several lanes, a disagreeing one at lane 8
                       (pilots at lanes 0, 8 and 40), two in one beat, spacing 64
 apply_rules           APPLY while unsynchronized, APPLY without frame start, CANCEL,   always
                       PSLVERR cases, PSTRB
-lag_sweep             D of 0, 4 and 16, and β, D and U shift switched at lane 20       always
+lag_sweep             D of 0, 4 and 16, β, D and U shift switched at lanes 33 and 20  always
+diff_qpsk             differential decoding of precoded QPSK                           always
+qam16_basic           16QAM, noise-free and at a moderate SNR                          always
+mode_switch           QPSK to 16QAM and back at frame starts in lanes 0, 1 and 20,     always
+                      with new β, D and U shift at the same frame start
+regs_new              reset values, readback, PSTRB and PSLVERR of the 16QAM,          always
+                      frequency-loop and signal registers
+freq_loop_acquire     loop pull-in from Δ = 0 at 0.6 Rs/8                              always
+freq_loop_edge        offset at 0.98 Rs/8 from Δ = 0 and from a loaded Δ near the edge  always
+freq_loop_gaps_a/b/c  one stimulus under three gap patterns, identical expected output always
+freq_loop_backpressure the same stimulus under random backpressure, same output       random
+freq_loop_zero_input  all-zero input for many beats with the loop on: Δ held, no       always
+                      slips, output recovers
 ===================== ================================================================ ===================
+
+The model refuses to write the four ``freq_loop_gaps``/``backpressure`` cases unless their expected files
+are identical, so a pass of all four shows that gaps and stalls do not change the output.
+
+Target checks
+-------------
+
+These cases are bit-exact like the others, and in addition ``dv/model/check_targets.py`` measures a target
+of the specification on the beats the RTL delivered (``received.txt``). ``make test`` records each as
+``top/<case>/target`` and prints its table into the check's log.
+
+=========================== ====================================================================================
+Case                        Target
+=========================== ====================================================================================
+target_accuracy_lw0 .. lw16 QPSK at Q = 9 dB, linewidth times symbol time 0, 4e-4, 8e-4, 1.2e-3 and 1.6e-3, D 16,
+                            8,000 beats: the RTL's BER-derived Q within 0.3 dB of the float64 model, and bursts
+                            of 11 or more bit errors equal to the bit-true model's
+target_slips_p32            200 common slips of 1, 2 and 3 quarter turns at Q = 9 dB, P 32, D 16: each
+                            corrected and flagged within P + D symbols
+target_slips_p64            100 more at P 64, D 8
+target_pol_start_{x,y}{1,2,3} X or Y alone offset from the first symbol: corrected at the second pilot, the other
+                            polarization never wrong
+target_pol_mid              six single-polarization offsets mid-stream, under the same rule
+target_qam16_accuracy_lw0   16QAM at Q = 5.72 dB on the inner-ring scale (BER 2e-2 with a known phase),
+.. lw16                     linewidth times symbol time 0 to 1.6e-3, D 16, β from eq. (12), 4,000 beats: RTL Q
+                            within 0.3 dB of the float64 model, bursts equal to the bit-true model's
+target_qam16_diff           differential 16QAM at linewidth 1e-4: within 0.3 dB of the float64 model and
+                            within a factor of two of the known-phase differential BER
+target_diff_qpsk_coherent   QPSK at Q = 9 dB, zero linewidth, plain data: within 0.3 dB of the float64 model,
+                            and the reference for the next case
+target_diff_qpsk_ratio      the same bits and noise, precoded and differentially decoded: BER ratio to the
+                            coherent run within 2 plus or minus four standard deviations of the error counts
+target_freq_acquire_*       offsets of plus and minus 0.3, 0.6, 0.9 and 0.98 Rs/8 from Δ = 0, two from a Δ loaded
+                            at the far edge, one at GAIN 2: from beat 40/μ on, right quadrant from the second
+                            pilot past it and BER at most twice the known-phase figure
+=========================== ====================================================================================
 
 Planned
 -------
 
-These belong to parts that are not built yet or to targets not yet measured:
+These belong to parts that are not built yet:
 
-* QPSK accuracy at Q = 9 dB over linewidth times symbol time 0 to 1.6e-3, the RTL's BER-derived Q within
-  0.3 dB of the float64 model, and bursts of 11 or more bit errors counted alike.
-* At least 200 injected common slips at Q = 9 dB, each corrected within one pilot interval plus D symbols.
-* X and Y rotated alone by 1, 2 and 3 quadrants, at start and mid-stream, corrected at the second
-  consecutive pilot.
-* The filter within one output LSB of a serial direct-form filter in double precision, for D from 0 to 16.
-* Differential decoding, 16QAM and its mode switches (including a switch from 16QAM to QPSK at lane 1), the
-  frequency loop (edge of range from Δ = 0 at 0.98 Rs/8, three gap patterns giving identical output), the
-  monitors and the restart control.
-* Formal proofs of lane order across gaps and stalls and of at most one correction per pilot interval.
+* The monitors, the restart control and the Δ readback.
+* Formal proofs of lane order across gaps and stalls and of at most one correction per pilot interval, and
+  line and branch coverage in CI.

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Measures the accuracy, slip and polarization-offset targets on the beats the RTL delivered."""
+"""Measures the specification's targets on the beats the RTL delivered."""
 import argparse
 import math
 import pathlib
@@ -311,6 +311,226 @@ def check_polarizations(folder, definition, delivered):
     return failures
 
 
+# Target 4: 16QAM accuracy, and differential 16QAM against the model
+
+def qam16_results(folder, definition, delivered):
+    """BER, Q and bursts of the RTL, the bit-true model and the float64 model on every bit of the delivered
+    data symbols, with the float64 model on the unquantized pole of the same setting."""
+    spec = definition["channel"]
+    program = definition["script"][0]
+    beta = min(mc.resolve_beta(program["beta"], spec), 255.0 / 256.0)
+    tx = np.load(folder / "tx.npz")
+    nbits = tx["bits_x"].shape[-1]
+    bits_x = np.asarray(tx["bits_x"]).reshape(-1, LANES, nbits)
+    bits_y = np.asarray(tx["bits_y"]).reshape(-1, LANES, nbits)
+    per_symbol = np.where(tx["qam"], 4, 2).reshape(-1, LANES)
+
+    engine, bittrue, _, _ = cm.run_stim((folder / "stim.txt").read_text().splitlines())
+    floating = cm.run_float(engine.records, beta=beta)
+
+    index = np.arange(delivered.n)
+    keep = mt.keep_mask(index, tx["pilot"], SKIP_BEATS, data_only=True)
+    results = {}
+    for source, hx, hy, slip in (
+            ("rtl", delivered.hard_x, delivered.hard_y, delivered.slip),
+            ("bit-true", bittrue["hard_x"][:delivered.n], bittrue["hard_y"][:delivered.n], bittrue["slip"]),
+            ("float64", floating["hard_x"][:delivered.n], floating["hard_y"][:delivered.n], floating["slip"])):
+        result = mt.measure(hx, hy, bits_x[index], bits_y[index], keep, per_symbol[index])
+        result["q"] = mt.q_from_ber(result["ber"]) if result["bits"] else math.nan
+        result["slips"] = int(np.sum(slip[:delivered.n]))
+        results[source] = result
+    return beta, results
+
+
+def print_results(results):
+    rows = [[name, r["bits"], r["errors"], f"{r['ber']:.4e}", f"{r['q']:.3f}", r["bursts"], r["slips"]]
+            for name, r in results.items()]
+    print_table(["source", "bits", "errors", "BER", "Q dB", "bursts>=11", "slip beats"], rows)
+
+
+def model_failures(delivered, results):
+    difference = results["rtl"]["q"] - results["float64"]["q"]
+    print(f"  Q rtl - Q float64: {difference:+.3f} dB (limit {Q_LIMIT_DB} dB)")
+    print(f"  bursts of {mt.BURST_BITS} or more bit errors: rtl {results['rtl']['bursts']}, "
+          f"bit-true {results['bit-true']['bursts']}")
+    failures = []
+    if not delivered.complete:
+        failures.append("the RTL delivered only part of the stimulus")
+    if results["float64"]["errors"] < MIN_ERRORS:
+        failures.append(f"fewer than {MIN_ERRORS} errors in the float64 model")
+    if not abs(difference) <= Q_LIMIT_DB:
+        failures.append(f"Q differs by {difference:+.3f} dB")
+    if results["rtl"]["bursts"] != results["bit-true"]["bursts"]:
+        failures.append("burst counts differ")
+    return failures
+
+
+def check_qam16_accuracy(folder, definition, delivered):
+    # The same rule as for QPSK, on all four bits of every 16QAM data symbol. The channel's Q is the one at
+    # which 16QAM has a bit error rate of 2e-2 with a known phase, so every linewidth runs at that SNR.
+    spec = definition["channel"]
+    program = definition["script"][0]
+    beta, results = qam16_results(folder, definition, delivered)
+    print(f"16QAM accuracy: Q {spec['q_db']} dB (BER {targets.qam16_ber(spec['q_db']):.3e} with a known phase), "
+          f"linewidth x T {spec.get('linewidth_t', 0.0):g}, beta {beta:.6f}, D {program['lag']}, "
+          f"U shift {program['u_shift']}, P {program['spacing']}, beats {delivered.n} of {delivered.expected}, "
+          f"first {SKIP_BEATS} left out")
+    print_results(results)
+    return model_failures(delivered, results)
+
+
+# Differential 16QAM is judged against the model, and its bit error rate must lie within a factor of
+# DIFF_SANITY of the known-phase figure (sign errors doubled by the decoder), which a decoder or precoder
+# that loses the quadrant reference misses by far.
+DIFF_SANITY = 2.0
+
+
+def check_qam16_diff(folder, definition, delivered):
+    spec = definition["channel"]
+    program = definition["script"][0]
+    beta, results = qam16_results(folder, definition, delivered)
+    theory = targets.qam16_diff_ber(spec["q_db"])
+    print(f"Differential 16QAM: Q {spec['q_db']} dB, linewidth x T {spec.get('linewidth_t', 0.0):g}, "
+          f"beta {beta:.6f}, D {program['lag']}, U shift {program['u_shift']}, P {program['spacing']}, "
+          f"beats {delivered.n} of {delivered.expected}, first {SKIP_BEATS} left out")
+    print_results(results)
+    ratio = results["rtl"]["ber"] / theory
+    print(f"  known-phase BER: coherent {targets.qam16_ber(spec['q_db']):.4e}, differential {theory:.4e}; "
+          f"rtl / differential {ratio:.3f} (limits {1 / DIFF_SANITY:.2f} to {DIFF_SANITY:.2f})")
+    failures = model_failures(delivered, results)
+    if not 1 / DIFF_SANITY <= ratio <= DIFF_SANITY:
+        failures.append(f"BER {results['rtl']['ber']:.3e} is {ratio:.2f} times the known-phase figure")
+    return failures
+
+
+# Target 5: differential QPSK at zero linewidth
+
+DIFF_RATIO = 2.0
+RATIO_SIGMAS = 4
+COHERENT_CASE = "target_diff_qpsk_coherent"
+
+
+def check_diff_ratio(folder, definition, delivered):
+    # The coherent case carries the same bits and noise without precoding. Both are counted on the data
+    # symbols the RTL delivered. The spread of the ratio is taken from the error counts as if they were
+    # independent Poisson counts, which overstates it, because the two share their noise.
+    other = folder.parent / COHERENT_CASE
+    coherent = Delivered(other)
+    spec = definition["channel"]
+    counts = {}
+    for name, case, run in (("coherent", other, coherent), ("differential", folder, delivered)):
+        if not run.complete:
+            raise ValueError(f"{case.name}: the RTL delivered only part of the stimulus")
+        tx = np.load(case / "tx.npz")
+        index = np.arange(run.n)
+        keep = mt.keep_mask(index, tx["pilot"], SKIP_BEATS, data_only=True)
+        result = mt.measure(run.hard_x, run.hard_y, qpsk_bits(tx["bits_x"])[index], qpsk_bits(tx["bits_y"])[index],
+                            keep)
+        result["q"] = mt.q_from_ber(result["ber"])
+        counts[name] = result
+    coh, dif = counts["coherent"], counts["differential"]
+    ratio = dif["ber"] / coh["ber"]
+    sigma = ratio * math.sqrt(1 / coh["errors"] + 1 / dif["errors"])
+    tolerance = RATIO_SIGMAS * sigma
+
+    print(f"Differential QPSK: Q {spec['q_db']} dB (known-phase BER {ch.ber_from_q(spec['q_db']):.4e}), "
+          f"linewidth x T {spec.get('linewidth_t', 0.0):g}, D {definition['script'][0]['lag']}, "
+          f"beats {delivered.n}, first {SKIP_BEATS} left out, coherent run from {COHERENT_CASE}")
+    print_table(["run", "bits", "errors", "BER", "Q dB"],
+                [[name, r["bits"], r["errors"], f"{r['ber']:.4e}", f"{r['q']:.3f}"] for name, r in counts.items()])
+    print(f"  BER ratio differential / coherent: {ratio:.3f}, limit {DIFF_RATIO} +- {tolerance:.3f} "
+          f"({RATIO_SIGMAS} sigma of {sigma:.3f})")
+    print(f"  BER-derived Q penalty: {coh['q'] - dif['q']:.3f} dB")
+
+    failures = []
+    if coh["errors"] < MIN_ERRORS:
+        failures.append(f"fewer than {MIN_ERRORS} coherent errors")
+    if not abs(ratio - DIFF_RATIO) <= tolerance:
+        failures.append(f"ratio {ratio:.3f} outside {DIFF_RATIO} +- {tolerance:.3f}")
+    return failures
+
+
+# Target 6: frequency loop acquisition
+
+# From the bound on, the output must be in the right quadrant from one pilot interval after the first pilot
+# past the bound, and its bit error rate at most LOOP_BER_FACTOR times the known-phase figure, which leaves
+# about 0.6 dB of Q for the estimator and the loop's own jitter at BER 1e-3.
+LOOP_BER_FACTOR = 2.0
+
+
+def check_freq_acquire(folder, definition, delivered):
+    spec = definition["channel"]
+    program = definition["script"][0]
+    spacing = program["spacing"]
+    gain = program["gain"]
+    symbols = delivered.n * LANES
+    if not delivered.complete:
+        raise ValueError("the RTL delivered only part of the stimulus")
+
+    # The bound counts from the first beat that runs the loop
+    engine, bittrue, _, _ = cm.run_stim((folder / "stim.txt").read_text().splitlines())
+    loop_on = np.flatnonzero([r.est.loop for r in engine.records])
+    if loop_on.size == 0:
+        raise ValueError("the loop is never on")
+    start = int(loop_on[0])
+    bound = start + targets.loop_bound(gain)
+    intervals = Intervals(delivered, folder)
+    first = intervals.nth_pilot(bound * LANES, 1)
+    second = intervals.nth_pilot(bound * LANES, 2)
+    if second is None:
+        raise ValueError("no two pilots after the bound")
+
+    # Quadrant errors are allowed only in intervals that start before the second pilot past the bound
+    late = (intervals.starts >= second) & (intervals.ends <= symbols)
+    wrong_late = {pol: int(np.sum(late & ~intervals.right[pol])) for pol in ("x", "y")}
+    allowed = np.zeros(symbols, dtype=bool)
+    for i, (begin, end) in enumerate(zip(intervals.starts, intervals.ends)):
+        if begin < second and not (intervals.right["x"][i] and intervals.right["y"][i]):
+            allowed[begin:end] = True
+
+    # Bit errors from the bound on, leaving out those allowed intervals
+    tx = np.load(folder / "tx.npz")
+    index = np.arange(delivered.n)
+    keep = mt.keep_mask(index, tx["pilot"], bound, data_only=True) & ~allowed
+    result = mt.measure(delivered.hard_x, delivered.hard_y, qpsk_bits(tx["bits_x"])[index],
+                        qpsk_bits(tx["bits_y"])[index], keep)
+    theory = ch.ber_from_q(spec["q_db"])
+    limit = LOOP_BER_FACTOR * theory
+
+    # First pilot from which the RTL output stays right to the end, for the report
+    acquired = intervals.corrected_from(0, symbols, ("x", "y"))
+    acquired_beat = acquired // LANES if acquired is not None else None
+    offset = spec["freq_rs8"]
+    loaded = program.get("delta_rs8", 0.0)
+    model_delta = bittrue["delta"][bound] / float(1 << 21)
+
+    print(f"Frequency loop acquisition: offset {offset:+g} Rs/8 from a loaded delta of {loaded:+g} Rs/8, GAIN {gain} "
+          f"(mu 2^-{5 + gain}), Q {spec['q_db']} dB, linewidth x T {spec['linewidth_t']:g}, D {program['lag']}, "
+          f"P {spacing}, beats {delivered.n} of {delivered.expected}")
+    rows = [
+        ["loop on from beat", start],
+        ["bound 40/mu, beat", bound],
+        ["first pilot past the bound, symbol", first],
+        ["right quadrant required from symbol", second],
+        ["RTL right to the end from beat", acquired_beat if acquired_beat is not None else "never"],
+        ["wrong intervals after that, X", wrong_late["x"]],
+        ["wrong intervals after that, Y", wrong_late["y"]],
+        ["bits judged from the bound", result["bits"]],
+        ["bit errors", result["errors"]],
+        ["BER", f"{result['ber']:.4e}"],
+        ["BER limit", f"{limit:.4e} ({LOOP_BER_FACTOR:g} x known-phase {theory:.4e})"],
+        ["model delta at the bound, Rs/8 (information)", f"{model_delta:+.4f}"],
+    ]
+    print_table(["measure", "value"], rows)
+
+    failures = []
+    if wrong_late["x"] or wrong_late["y"]:
+        failures.append(f"wrong quadrant after symbol {second}: X {wrong_late['x']}, Y {wrong_late['y']} intervals")
+    if not result["ber"] <= limit:
+        failures.append(f"BER {result['ber']:.3e} above {limit:.3e} after the bound")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", help="case folder holding stim.txt, tx.npz and the RTL's received.txt")
@@ -328,6 +548,16 @@ def main():
             failures = check_slips(folder, definition, delivered)
         elif name.startswith("target_pol"):
             failures = check_polarizations(folder, definition, delivered)
+        elif name.startswith("target_qam16_accuracy"):
+            failures = check_qam16_accuracy(folder, definition, delivered)
+        elif name.startswith("target_qam16_diff"):
+            failures = check_qam16_diff(folder, definition, delivered)
+        elif name == COHERENT_CASE:
+            failures = check_accuracy(folder, definition, delivered)
+        elif name.startswith("target_diff_qpsk_ratio"):
+            failures = check_diff_ratio(folder, definition, delivered)
+        elif name.startswith("target_freq_acquire"):
+            failures = check_freq_acquire(folder, definition, delivered)
         else:
             raise ValueError(f"{name} is not a target case")
     except (OSError, ValueError, KeyError, IndexError) as error:

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Writes the slip-recovery and single-polarization target cases, whose injection lists are built here."""
+"""Writes the target cases that are built in code: slips, polarization offsets, 16QAM, differential QPSK and
+the frequency loop."""
 import argparse
 import math
 import pathlib
@@ -66,6 +67,111 @@ def polarization_case(name, seed, rotations, beats):
     }
 
 
+# 16QAM accuracy. The channel Q is the one at which 16QAM with Gray mapping per axis has a bit error rate of
+# 2e-2 without phase noise (see qam16_ber). beta comes from eq. (12) with the channel's linewidth and Q, which
+# is the per-axis SNR of the inner ring, the noisier of the two rings the estimator uses.
+QAM16_Q_DB = 5.72
+QAM16_U_SHIFT = 2  # puts the joint term of outer-ring symbols at the scale of QPSK with U shift 8
+QAM16_LINEWIDTHS = (("lw0", 0.0), ("lw4", 4e-4), ("lw8", 8e-4), ("lw12", 1.2e-3), ("lw16", 1.6e-3))
+QAM16_BEATS = 4000
+
+# Differential QPSK against coherent QPSK on the same noise
+DIFF_Q_DB = 9
+DIFF_BEATS = 8000
+
+# Frequency loop acquisition
+LOOP_Q_DB = 10
+LOOP_LINEWIDTH = 1e-4
+LOOP_BEATS_AFTER = 800  # beats judged after the acquisition bound
+
+
+def qam16_bit_errors(q_db):
+    """Error rates of a sign bit and of a level bit of 16QAM, Gray per axis, at the channel's Q and a known
+    phase."""
+    q = 10.0 ** (q_db / 20.0)
+
+    def tail(v):
+        return 0.5 * math.erfc(v / math.sqrt(2.0))
+
+    sign = (tail(q) + tail(3 * q)) / 2
+    level = tail(q) + (tail(3 * q) - tail(5 * q)) / 2
+    return sign, level
+
+
+def qam16_ber(q_db):
+    sign, level = qam16_bit_errors(q_db)
+    return (sign + level) / 2
+
+
+def qam16_diff_ber(q_db):
+    """The same with differential decoding, in which a sign error spoils two quadrant differences."""
+    sign, level = qam16_bit_errors(q_db)
+    return (2 * sign + level) / 2
+
+
+def qam16_case(name, seed, linewidth, beats=QAM16_BEATS, diff=False):
+    program = {"op": "program", "beta": {}, "lag": 16, "u_shift": QAM16_U_SHIFT, "delta": "channel",
+               "spacing": 32, "pilot_seed": 5, "mod": "16qam"}
+    if diff:
+        program["diff"] = 1
+    return {
+        "name": name,
+        "seed": seed,
+        "cfg": {"sink": "always", "watchdog": 20000},
+        "channel": {
+            "beats": beats, "q_db": QAM16_Q_DB, "linewidth_t": linewidth, "phase0": -0.6, "delta": 21000,
+            "mods": [[0, "16qam"]], "diff": diff,
+            "frames": [{"start": [0, 5], "period": 0, "spacing": 32, "pilot_seed": 5}],
+        },
+        "script": [program, {"op": "beats", "count": "rest", "gaps": GAPS}],
+    }
+
+
+def diff_qpsk_case(name, diff):
+    """Both cases draw the same bits and noise from one seed. Only the precoding differs."""
+    return {
+        "name": name,
+        "seed": 430,
+        "cfg": {"sink": "always", "watchdog": 20000},
+        "channel": {
+            "beats": DIFF_BEATS, "q_db": DIFF_Q_DB, "linewidth_t": 0.0, "phase0": 1.1, "delta": -27000,
+            "diff": diff, "frames": [{"start": [0, 5], "period": 0, "spacing": 32, "pilot_seed": 6}],
+        },
+        "script": [
+            {"op": "program", "beta": {}, "lag": 16, "u_shift": 8, "delta": "channel", "spacing": 32,
+             "pilot_seed": 6, "diff": int(diff)},
+            {"op": "beats", "count": "rest", "gaps": GAPS},
+        ],
+    }
+
+
+def loop_bound(gain):
+    """Beats within which the loop pulls in, about 40 / mu with mu = 2^-(5 + GAIN)."""
+    return 40 * 2 ** (5 + gain)
+
+
+def loop_case(name, seed, freq_rs8, gain=0, delta_rs8=0.0):
+    return {
+        "name": name,
+        "seed": seed,
+        "cfg": {"sink": "always", "watchdog": 20000},
+        "channel": {
+            "beats": loop_bound(gain) + LOOP_BEATS_AFTER, "q_db": LOOP_Q_DB, "linewidth_t": LOOP_LINEWIDTH,
+            "phase0": 0.5, "freq_rs8": freq_rs8,
+            "frames": [{"start": [0, 9], "period": 2048, "spacing": 32, "pilot_seed": 7}],
+        },
+        "script": [
+            {"op": "program", "beta": {}, "lag": 8, "u_shift": 8, "delta_rs8": delta_rs8, "spacing": 32,
+             "pilot_seed": 7, "loop": 1, "gain": gain},
+            {"op": "beats", "count": "rest", "gaps": GAPS},
+        ],
+    }
+
+
+LOOP_OFFSETS = (("p03", 0.3), ("m03", -0.3), ("p06", 0.6), ("m06", -0.6), ("p09", 0.9), ("m09", -0.9),
+                ("p098", 0.98), ("m098", -0.98))
+
+
 def definitions():
     defs = [
         slip_case("target_slips_p32", 401, 32, 16, 200),
@@ -80,6 +186,17 @@ def definitions():
            for i, (pol, quarters) in enumerate(MID_ROTATIONS)]
     beats = MID_FIRST_BEAT + len(MID_ROTATIONS) * MID_EVERY_BEATS
     defs.append(polarization_case("target_pol_mid", 420, mid, beats))
+    for i, (suffix, linewidth) in enumerate(QAM16_LINEWIDTHS):
+        defs.append(qam16_case(f"target_qam16_accuracy_{suffix}", 440 + i, linewidth))
+    defs.append(qam16_case("target_qam16_diff", 446, 1e-4, beats=3000, diff=True))
+    defs.append(diff_qpsk_case("target_diff_qpsk_coherent", False))
+    defs.append(diff_qpsk_case("target_diff_qpsk_ratio", True))
+    for i, (suffix, freq_rs8) in enumerate(LOOP_OFFSETS):
+        defs.append(loop_case(f"target_freq_acquire_{suffix}", 450 + i, freq_rs8))
+    # loaded near the far edge, so the loop walks across the wrap of the range
+    defs.append(loop_case("target_freq_acquire_far_p06", 460, 0.6, delta_rs8=-0.98))
+    defs.append(loop_case("target_freq_acquire_far_m06", 461, -0.6, delta_rs8=0.98))
+    defs.append(loop_case("target_freq_acquire_gain2_m09", 462, -0.9, gain=2))
     return defs
 
 
