@@ -18,6 +18,8 @@ RESULTS_DIR ?= $(BUILD)/results
 CASES ?= $(BUILD)/cases
 
 MAKE_CASES ?= $(PYTHON) dv/model/make_cases.py --out $(CASES)
+MAKE_TARGETS ?= $(PYTHON) dv/model/targets.py --out $(CASES)
+CHECK_TARGETS ?= $(PYTHON) dv/model/check_targets.py
 MODEL_TEST ?= $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/test_model.py
 KNOWN_ISSUES ?= dv/known_issues.txt
 TB_LIST ?= dv/tb/tb.f
@@ -25,7 +27,7 @@ TB_TOP ?= tb_cpr_top
 CASE_ARG ?= +case_dir=
 
 # Units whose mutants run in CI
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= ingress regs freq freq_est modrem wiener unwrap derot
 
 # Shipped builds
 BUILD_NAMES := full layout
@@ -45,9 +47,11 @@ VERILATOR_TB_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial u
 UNIT_NAMES := $(patsubst dv/unit/tb_%.sv,%,$(wildcard dv/unit/tb_*.sv))
 vectors_cpr_derot = $(PYTHON) dv/unit/derot_vectors.py --out $(1)
 args_cpr_derot = +vectors=$(1)
-vectors_cpr_freq = $(PYTHON) dv/unit/freq_modrem_vectors.py freq $(1)
+vectors_cpr_freq = $(PYTHON) dv/unit/freq_vectors.py $(1)
 args_cpr_freq = +vectors=$(1)
-vectors_cpr_modrem = $(PYTHON) dv/unit/freq_modrem_vectors.py modrem $(1)
+vectors_cpr_freq_est = $(PYTHON) dv/unit/freq_est_vectors.py $(1)
+args_cpr_freq_est = +vectors=$(1)
+vectors_cpr_modrem = $(PYTHON) dv/unit/modrem_vectors.py --out $(1)
 args_cpr_modrem = +vectors=$(1)
 vectors_cpr_unwrap = $(PYTHON) dv/unit/unwrap_vectors.py --out $(1)
 args_cpr_unwrap = +vectors=$(1)
@@ -64,8 +68,8 @@ SUMMARY := $(RESULTS) summary --known $(KNOWN_ISSUES)
 
 FORMAT_FILES = $(shell find rtl dv -name "*.sv" -o -name "*.svh" | sort)
 
-.PHONY: ci lint elab test test-verilator mutants format-check check-tools clean
-.PHONY: lint-steps elab-steps test-steps test-top test-model test-units cases check-one mutant-steps
+.PHONY: ci lint elab test test-verilator mutants synth format-check check-tools clean
+.PHONY: lint-steps elab-steps test-steps test-top test-targets test-model test-units cases check-one mutant-steps
 
 # Every check leaves build/results/<group>/<name>.status and .log. A failure listed in dv/known_issues.txt
 # (a test name and a reason per line) is reported but does not fail the run.
@@ -73,6 +77,8 @@ ci:
 	@rm -rf $(RESULTS_DIR)
 	-@$(MAKE) --no-print-directory -k lint-steps elab-steps
 	-@$(MAKE) --no-print-directory -k test-steps
+	-@$(MAKE) --no-print-directory coverage-steps
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) formal-steps
 	-@$(MAKE) --no-print-directory mutant-steps
 	@$(SUMMARY)
 
@@ -109,13 +115,14 @@ test:
 	-@$(MAKE) --no-print-directory -k test-steps
 	@$(SUMMARY) top model unit
 
-test-steps: test-top test-model test-units
+test-steps: test-top test-targets test-model test-units
 
 # The model writes one folder per case, and the testbench gets +case_dir=FOLDER. Every testbench prints
 # TEST PASSED or TEST FAILED.
 cases:
 	@rm -rf $(CASES)
 	@$(RECORD) top/make_cases -- $(MAKE_CASES)
+	@$(RECORD) top/make_targets -- $(MAKE_TARGETS)
 	@mkdir -p $(BUILD)/top
 	@find $(CASES) -mindepth 1 -maxdepth 1 -type d -printf '%f\n' | sort \
 	  | awk '{ print $$1, "$(SEED)", "$(CASE_ARG)$(CASES)/" $$1 }' >$(BUILD)/top/list.txt
@@ -126,6 +133,14 @@ test-top: cases
 	@$(RECORD) top/build -- $(call sim_build_check,$(top_files),$(TB_TOP))
 	@$(call sim_batch,$(BUILD)/top/run,$(BUILD)/top/list.txt,$(top_files),$(TB_TOP))
 	@$(JUDGE) top $(BUILD)/top/list.txt $(BUILD)/top/run
+
+# The specification's targets, measured on the beats the RTL delivered (received.txt) in every target_ case.
+# Each check prints its table into build/results/top/<case>/target.log.
+test-targets:
+	@names=$$(awk '$$1 ~ /^target_/ { print $$1 }' $(BUILD)/top/list.txt 2>/dev/null || true); \
+	if [ -z "$$names" ]; then \
+	  $(RECORD) top/targets -- sh -c 'echo "no target case in $(BUILD)/top/list.txt"; exit 1' || true; fi; \
+	for name in $$names; do $(RECORD) top/$$name/target -- $(CHECK_TARGETS) $(CASES)/$$name || true; done
 
 # The filter's one-LSB invariant on noise-free input is its own check, so that it can be listed as a known
 # issue without hiding the rest of the self-test
@@ -189,6 +204,87 @@ mutants:
 mutant-steps:
 	@$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --results $(RESULTS_DIR)/mutant \
 	  --build $(BUILD)/mutants --cases $(CASES) --jobs $(JOBS)
+
+# Synthesis of the full build at the slow corner, outside CI. The units stay apart in the netlist for the
+# area table. Their insides are flattened, because keeping every filter multiply apart cost the filter a
+# sixth of its area, so the report counts products in the word-level design instead.
+SYNTH_DIR ?= $(BUILD)/synth
+SYNTH_SDC ?= syn/cpr.sdc
+SYNTH_KEEP := cpr_regs cpr_ingress cpr_freq* cpr_modrem cpr_wiener cpr_unwrap cpr_derot cpr_pipe
+SYNTH_LANES := 48
+AREA_LIMIT_MM2 := 0.45
+FILTER_MULTIPLY_LIMIT := 10
+
+synth:
+	@rm -rf $(SYNTH_DIR)
+	@mkdir -p $(SYNTH_DIR)
+	@start=$$(date +%s); \
+	  $(call synth_run,$(top_full),$(list_full),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_KEEP)) \
+	    >$(SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }; \
+	  echo $$(( $$(date +%s) - start )) >$(SYNTH_DIR)/wall_seconds.txt
+	@$(PYTHON) scripts/synth_report.py --dir $(SYNTH_DIR) --top $(top_full) --lanes $(SYNTH_LANES) \
+	  --area-limit $(AREA_LIMIT_MM2) --multiply-limit $(FILTER_MULTIPLY_LIMIT) --out $(SYNTH_DIR)/report.txt
+	@cat $(SYNTH_DIR)/report.txt
+
+# Formal proofs at small sizes, and a random run of the same harnesses in the simulator, outside CI.
+# Each run is a file formal/<name>.sby and one of its tasks. An undecided proof fails.
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 1200
+FORMAL_RUNS := cpr_stream_order.prove cpr_stream_order.cover cpr_slip.prove cpr_slip.prove_full \
+  cpr_slip.cover cpr_ingress_slots.prove cpr_ingress_slots.cover
+FORMAL_SIM_FILES := -F $(RTL_DIR)/cpr.f -F formal/fv.f formal/tb_cpr_fv.sv
+
+.PHONY: formal formal-steps formal-sim
+
+formal:
+	@rm -rf $(RESULTS_DIR)/formal $(FORMAL_DIR)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) formal-steps
+	@$(SUMMARY) formal
+
+formal-steps: $(FORMAL_RUNS:%=formal-run-%) formal-sim
+
+formal-run-%:
+	@mkdir -p $(FORMAL_DIR)
+	@$(RESULTS) run --quiet --timeout $(FORMAL_TIMEOUT) formal/$* -- sby -f formal/$(basename $*).sby \
+	  -d $(FORMAL_DIR)/$* $(patsubst .%,%,$(suffix $*))
+
+formal-sim:
+	@mkdir -p $(FORMAL_DIR)/sim
+	@echo "tb_cpr_fv $(SEED)" >$(FORMAL_DIR)/sim/list.txt
+	@$(call sim_batch,$(FORMAL_DIR)/sim/run,$(FORMAL_DIR)/sim/list.txt,$(FORMAL_SIM_FILES),tb_cpr_fv)
+	@$(JUDGE) formal $(FORMAL_DIR)/sim/list.txt $(FORMAL_DIR)/sim/run
+
+# Line and branch coverage of the RTL over every case, outside CI. Verilator's line coverage also counts
+# the arms of every if, case and ?: as branch points, which the report totals apart from the lines. The
+# counters made one evaluation function so large that the compiler ran for over 15 minutes on it, so the
+# build splits functions at 1000 statements.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_GOAL ?= 90
+COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
+COVERAGE_BUILD_TIMEOUT ?= 1200
+
+.PHONY: coverage coverage-steps
+
+coverage:
+	@rm -rf $(RESULTS_DIR)/coverage $(COVERAGE_DIR)
+	-@$(MAKE) --no-print-directory coverage-steps
+	@$(SUMMARY) coverage
+
+coverage-steps:
+	@[ -s $(BUILD)/top/list.txt ] || $(MAKE) --no-print-directory cases
+	@mkdir -p $(COVERAGE_DIR)/obj $(COVERAGE_DIR)/run
+	@$(RESULTS) run --quiet --timeout $(COVERAGE_BUILD_TIMEOUT) coverage/build -- verilator $(VERILATOR_TB_FLAGS) \
+	  --coverage-line --output-split-cfuncs 1000 -j $(JOBS) -Mdir $(COVERAGE_DIR)/obj $(top_files) \
+	  --top-module $(TB_TOP) -o sim
+	@xargs -P $(JOBS) -L 1 bash -c 'timeout $(CASE_TIMEOUT) $(COVERAGE_DIR)/obj/sim +verilator+seed+$$1 \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(COVERAGE_DIR)/run/$$0.dat "$${@:2}" \
+	  >$(COVERAGE_DIR)/run/$$0.log 2>&1; echo $$? >$(COVERAGE_DIR)/run/$$0.rc' <$(BUILD)/top/list.txt
+	@$(JUDGE) coverage $(BUILD)/top/list.txt $(COVERAGE_DIR)/run
+	@$(RECORD) coverage/merge -- sh -c 'ls $(COVERAGE_DIR)/run/*.dat >/dev/null && \
+	  verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/run/*.dat'
+	@$(RESULTS) run coverage/report -- $(PYTHON) scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat \
+	  --rtl $(RTL_DIR) --exclusions $(COVERAGE_EXCLUSIONS) --goal $(COVERAGE_GOAL) \
+	  --missed $(COVERAGE_DIR)/missed.txt
 
 # Every command that the checks call
 check-tools:
