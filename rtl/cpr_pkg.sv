@@ -136,6 +136,13 @@ package cpr_pkg;
       signal_threshold: SignalWidth'(16)
   };
 
+  // Monitors
+  localparam int unsigned MonitorCountWidth = 16;  // slip and pilot-error counters, saturating
+  localparam int unsigned ResidualWidth = 20;  // one beat's residual pilot sums
+  localparam int unsigned MspeWidth = 32;  // a window's residual sums
+  localparam int unsigned WindowWidth = 4;  // log2 of the window, in judged pilots
+  localparam int unsigned WindowReset = 8;
+
   // APB4 address width
   localparam int unsigned ApbAddrWidth = 12;
 

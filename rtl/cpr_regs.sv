@@ -1,25 +1,37 @@
-// APB4 register file with shadow settings and the APPLY handshake
+// APB4 register file with shadow settings, the APPLY and RESTART handshakes and the monitor readout
 //
 // Every access completes in its first access cycle. Software writes the shadow registers, which drive the
 // settings of every unit directly, and each unit loads its own copy when the beat tagged by ingress reaches
 // it. Shadow writes are refused while an APPLY is pending, so the shadow set cannot change under a unit that
-// has not switched yet.
+// has not switched yet. RESTART is a second request to ingress with its own pending bit, and CLEAR and
+// MSPE_WINDOW writes reach the monitors as one-cycle pulses.
 module cpr_regs #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type apb_req_t = cpr_beat_pkg::apb_req_t,
     parameter type apb_resp_t = cpr_beat_pkg::apb_resp_t
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  apb_req_t                           apb_req_i,
-    output apb_resp_t                          apb_resp_o,
-    output cpr_pkg::settings_t                 settings_o,
-    output cpr_pkg::coef_t     [CFG.lanes-1:0] beta_o,
-    output logic                               apply_request_o,
-    input  logic                               apply_tagged_i,
-    input  logic                               apply_done_i,
-    input  logic                               sync_i,
-    input  logic                               signal_i
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  apb_req_t                                            apb_req_i,
+    output apb_resp_t                                           apb_resp_o,
+    output cpr_pkg::settings_t                                  settings_o,
+    output cpr_pkg::coef_t     [                 CFG.lanes-1:0] beta_o,
+    output logic                                                apply_request_o,
+    input  logic                                                apply_tagged_i,
+    input  logic                                                apply_done_i,
+    input  logic                                                sync_i,
+    input  logic                                                signal_i,
+    output logic                                                restart_request_o,
+    input  logic                                                restart_tagged_i,
+    input  logic signed        [       cpr_pkg::DeltaWidth-1:0] delta_i,
+    output logic                                                monitor_clear_o,
+    output logic               [      cpr_pkg::WindowWidth-1:0] mspe_window_o,
+    output logic                                                mspe_window_write_o,
+    input  logic               [cpr_pkg::MonitorCountWidth-1:0] slip_count_i,
+    input  logic               [cpr_pkg::MonitorCountWidth-1:0] pilot_error_count_i,
+    input  logic               [        cpr_pkg::MspeWidth-1:0] mspe_num_i,
+    input  logic               [        cpr_pkg::MspeWidth-1:0] mspe_den_i,
+    input  logic               [cpr_pkg::MonitorCountWidth-1:0] mspe_pilots_i
 );
 
   import cpr_pkg::*;
@@ -43,16 +55,26 @@ module cpr_regs #(
   localparam word_t WordRingOuter = word_t'('h024 >> 2);
   localparam word_t WordQam = word_t'('h028 >> 2);
   localparam word_t WordSignal = word_t'('h02c >> 2);
+  localparam word_t WordMspeWindow = word_t'('h030 >> 2);
+  localparam word_t WordSlipCount = word_t'('h040 >> 2);
+  localparam word_t WordPilotErrors = word_t'('h044 >> 2);
+  localparam word_t WordMspeNum = word_t'('h048 >> 2);
+  localparam word_t WordMspeDen = word_t'('h04c >> 2);
+  localparam word_t WordMspePilots = word_t'('h050 >> 2);
+  localparam word_t WordDeltaNow = word_t'('h054 >> 2);
   localparam word_t WordBeta = word_t'('h100 >> 2);
   localparam word_t WordPilot = word_t'('h200 >> 2);
 
   // Field positions
   localparam int unsigned CtrlApply = 0;
   localparam int unsigned CtrlCancel = 1;
+  localparam int unsigned CtrlRestart = 2;
+  localparam int unsigned CtrlClear = 3;
   localparam int unsigned StatusSync = 0;
   localparam int unsigned StatusPending = 1;
   localparam int unsigned StatusTagged = 2;
   localparam int unsigned StatusSignal = 3;
+  localparam int unsigned StatusRestart = 4;
   localparam int unsigned ModeMod = 0;
   localparam int unsigned ModeDiff = 1;
   localparam int unsigned ModeSpacing = 4;
@@ -87,6 +109,14 @@ module cpr_regs #(
   logic hit_signal;
   logic hit_beta;
   logic hit_pilot;
+  logic hit_mspe_window;
+  logic hit_slip_count;
+  logic hit_pilot_errors;
+  logic hit_mspe_num;
+  logic hit_mspe_den;
+  logic hit_mspe_pilots;
+  logic hit_delta_now;
+  logic monitor;
   logic mapped;
   logic shadowed_symbol;
   logic shadowed_estimator;
@@ -104,9 +134,12 @@ module cpr_regs #(
   logic cancel_command;
   logic apply_command;
   logic cancel_refused;
+  logic restart_command;
 
   logic pending_q;
   logic tagged_q;
+  logic restart_pending_q;
+  logic [WindowWidth-1:0] window_q;
 
   settings_t shadow_q;
   coef_t [Lanes-1:0] beta_q;
@@ -144,7 +177,16 @@ module cpr_regs #(
   assign shadowed_symbol = hit_mode || hit_ring_inner || hit_ring_outer || hit_qam || hit_pilot;
   assign shadowed_estimator = hit_est || hit_delta || hit_freq || hit_signal || hit_beta;
   assign shadowed = shadowed_symbol || shadowed_estimator;
-  assign mapped = shadowed || hit_id || hit_ctrl || hit_status;
+  assign hit_mspe_window = word == WordMspeWindow;
+  assign hit_slip_count = word == WordSlipCount;
+  assign hit_pilot_errors = word == WordPilotErrors;
+  assign hit_mspe_num = word == WordMspeNum;
+  assign hit_mspe_den = word == WordMspeDen;
+  assign hit_mspe_pilots = word == WordMspePilots;
+  assign hit_delta_now = word == WordDeltaNow;
+  assign monitor = hit_slip_count || hit_pilot_errors || hit_mspe_num || hit_mspe_den ||
+      hit_mspe_pilots || hit_delta_now;
+  assign mapped = shadowed || hit_id || hit_ctrl || hit_status || hit_mspe_window || monitor;
 
   // Access phase
   assign access_phase = apb_req_i.psel && apb_req_i.penable;
@@ -161,6 +203,7 @@ module cpr_regs #(
   assign cancel_command = ctrl_write && apb_req_i.pwdata[CtrlCancel];
   assign apply_command = ctrl_write && apb_req_i.pwdata[CtrlApply] && !apb_req_i.pwdata[CtrlCancel];
   assign cancel_refused = apb_req_i.pstrb[0] && apb_req_i.pwdata[CtrlCancel] && tagged_q;
+  assign restart_command = ctrl_write && apb_req_i.pwdata[CtrlRestart];
   assign shadow_write = write && shadowed && !pending_q;
 
   assign error = !mapped || (apb_req_i.pwrite && shadowed && pending_q) ||
@@ -177,6 +220,7 @@ module cpr_regs #(
       read_data[StatusPending] = pending_q;
       read_data[StatusTagged] = tagged_q;
       read_data[StatusSignal] = signal_i;
+      read_data[StatusRestart] = restart_pending_q;
     end
     if (hit_mode) begin
       read_data[ModeMod] = shadow_q.mod_16qam;
@@ -215,6 +259,27 @@ module cpr_regs #(
     end
     if (hit_pilot) begin
       read_data[PilotWidth-1:0] = shadow_q.pilot_table[table_index];
+    end
+    if (hit_mspe_window) begin
+      read_data[WindowWidth-1:0] = window_q;
+    end
+    if (hit_slip_count) begin
+      read_data[MonitorCountWidth-1:0] = slip_count_i;
+    end
+    if (hit_pilot_errors) begin
+      read_data[MonitorCountWidth-1:0] = pilot_error_count_i;
+    end
+    if (hit_mspe_num) begin
+      read_data[MspeWidth-1:0] = mspe_num_i;
+    end
+    if (hit_mspe_den) begin
+      read_data[MspeWidth-1:0] = mspe_den_i;
+    end
+    if (hit_mspe_pilots) begin
+      read_data[MonitorCountWidth-1:0] = mspe_pilots_i;
+    end
+    if (hit_delta_now) begin
+      read_data[DeltaWidth-1:0] = unsigned'(delta_i);
     end
   end
 
@@ -307,6 +372,35 @@ module cpr_regs #(
 
   assign apply_request_o = pending_q && !tagged_q;
 
+  // RESTART
+  // The tagging beat clears the request, and a RESTART written in that cycle is still one written while
+  // pending, so it is dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_pending_q <= 1'b0;
+    end else if (restart_tagged_i) begin
+      restart_pending_q <= 1'b0;
+    end else if (restart_command) begin
+      restart_pending_q <= 1'b1;
+    end
+  end
+
+  assign restart_request_o = restart_pending_q;
+
+  // Monitor window and CLEAR
+  // The window register is outside the shadow set, so it is written even while an APPLY is pending.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q <= WindowWidth'(WindowReset);
+    end else if (write && hit_mspe_window) begin
+      window_q <= write_data[WindowWidth-1:0];
+    end
+  end
+
+  assign mspe_window_o = window_q;
+  assign mspe_window_write_o = write && hit_mspe_window;
+  assign monitor_clear_o = ctrl_write && apb_req_i.pwdata[CtrlClear];
+
   // Assertions
 `ifndef SYNTHESIS
   // Reset itself is checked here, so this one has no disable
@@ -321,6 +415,18 @@ module cpr_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_tagged_i |-> apply_request_o);
   a_done_needs_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_done_i |-> tagged_q);
+  a_restart_tag_needs_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_tagged_i |-> restart_request_o);
+  a_restart_held_until_tagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart_request_o && !restart_tagged_i |=> restart_request_o);
+  a_window_stable_without_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mspe_window_write_o |=> $stable(
+      mspe_window_o
+  ));
+  a_actions_only_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !access_phase |-> !monitor_clear_o && !mspe_window_write_o);
   a_shadow_stable_while_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |=> $stable(
       settings_o

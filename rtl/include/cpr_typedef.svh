@@ -33,6 +33,7 @@
     logic sym_switch; \
     cpr_pkg::lane_t sym_switch_lane; \
     logic est_switch; \
+    logic restart; \
     logic [(lanes)-1:0] frame_start; \
     logic [(lanes)-1:0] pilot_mask; \
     cpr_pkg::pilot_slot_t [cpr_pkg::pilot_slots(lanes)-1:0] slot; \
