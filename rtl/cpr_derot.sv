@@ -2,7 +2,8 @@
 //
 // Each symbol is turned back by its lane's phase estimate in three stages: sine and cosine, one complex
 // multiply, then saturation, the slip quadrant of its polarization, the slicer and the differential
-// decoder. The symbol settings switch at the tagged lane of the third stage. The finished beat goes into a
+// decoder. The symbol settings switch at the tagged lane of the third stage, and a restarted beat decodes
+// its lane 0 against quadrant 0 in both polarizations. The finished beat goes into a
 // two-entry buffer towards the demapper. We ask for a stall whenever that buffer will be full at the end of
 // the cycle, so the stalled pipeline never offers a beat it cannot take.
 module cpr_derot #(
@@ -147,6 +148,7 @@ module cpr_derot #(
 
   logic [Stages-1:0] valid_q;
   logic [Stages-1:0] est_switch_q;
+  logic [Stages-2:0] restart_q;
   switch_t [Stages-2:0] switch_q;
 
   flags_t flags_in;
@@ -175,6 +177,8 @@ module cpr_derot #(
   quadrant_t [Lanes-1:0] sign_quadrant_y;
   quadrant_t last_quadrant_x_q;
   quadrant_t last_quadrant_y_q;
+  quadrant_t reference_x;
+  quadrant_t reference_y;
 
   out_beat_t beat_d;
   out_beat_t beat_q;
@@ -191,10 +195,15 @@ module cpr_derot #(
     if (!rst_ni) begin
       valid_q <= '0;
       est_switch_q <= '0;
+      restart_q <= '0;
       switch_q <= '0;
     end else if (advance_i) begin
       valid_q <= {valid_q[Stages-2:0], info_i.valid};
       est_switch_q <= {est_switch_q[Stages-2:0], info_i.est_switch};
+      restart_q[0] <= info_i.valid && info_i.restart;
+      for (int stage = 1; stage < Stages - 1; stage++) begin
+        restart_q[stage] <= restart_q[stage-1];
+      end
       switch_q[0] <= '{
           sym_switch: info_i.valid && info_i.sym_switch,
           lane: info_i.sym_switch_lane
@@ -320,6 +329,9 @@ module cpr_derot #(
   end
 
   // Stage 3: slicer and differential decoder
+  assign reference_x = restart_q[Stages-2] ? '0 : last_quadrant_x_q;
+  assign reference_y = restart_q[Stages-2] ? '0 : last_quadrant_y_q;
+
   always_comb begin
     beat_d = '0;
     beat_d.slip = flags_late.slip;
@@ -329,8 +341,8 @@ module cpr_derot #(
     beat_d.frame_start = flags_late.frame_start;
     beat_d.soft_x = soft_x;
     beat_d.soft_y = soft_y;
-    beat_d.hard_x[0] = slice(soft_x[0], last_quadrant_x_q, lane_settings[0]);
-    beat_d.hard_y[0] = slice(soft_y[0], last_quadrant_y_q, lane_settings[0]);
+    beat_d.hard_x[0] = slice(soft_x[0], reference_x, lane_settings[0]);
+    beat_d.hard_y[0] = slice(soft_y[0], reference_y, lane_settings[0]);
     for (int lane = 1; lane < Lanes; lane++) begin
       beat_d.hard_x[lane] = slice(soft_x[lane], sign_quadrant_x[lane-1], lane_settings[lane]);
       beat_d.hard_y[lane] = slice(soft_y[lane], sign_quadrant_y[lane-1], lane_settings[lane]);
@@ -376,6 +388,9 @@ module cpr_derot #(
   a_switch_only_when_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       switch_q[Stages-2].sym_switch |-> valid_q[Stages-2]);
+  a_restart_only_when_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart_q[Stages-2] |-> valid_q[Stages-2]);
 `endif
 
 endmodule

@@ -5,6 +5,8 @@
 // Each lane rounds its phase to a table index, looks up one sine and cosine pair for X and Y together, and
 // rotates both symbols with one complex multiply each. The frequency loop's updates wait in a queue and
 // each is added exactly K beats after the beat it was measured on, to the offset of the beat after that.
+// A restarted beat starts from a zero accumulator and the DELTA setting in use, empties the queue and drops
+// the updates still owed for the beats before it, which the estimator delivers in beat order.
 module cpr_freq #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
@@ -86,12 +88,18 @@ module cpr_freq #(
 
   logic unused_settings;
   logic beat_enters;
+  logic restart;
+  logic restart_enters;
+  logic switching;
   logic delta_load;
+  delta_t setting_delta_q;
+  delta_t setting_delta;
   delta_t delta;
   delta_t delta_q;
   delta_t delta_next_q;
   phase_t delta_step;
   phase_t phase_q;
+  phase_t phase_start;
 
   // Sized to the whole pointer range so that no read can index past the end; the pointers wrap at
   // Delay - 1, so the entries above it are never written and synthesis removes them
@@ -104,6 +112,11 @@ module cpr_freq #(
   logic pop;
   logic queue_empty;
   update_t due_update;
+
+  fill_t owed_q;
+  fill_t stale_q;
+  logic update_stale;
+  logic update_taken;
 
   info_t info_q[Stages];
 
@@ -130,15 +143,49 @@ module cpr_freq #(
   // Offset of the entering beat
   // A switching beat that loads the offset is derotated with the shadow value as it enters. Otherwise the
   // offset was prepared when the previous beat entered, so that no add sits in front of the ramp.
+  // A restart always loads the offset, whatever KEEP_DELTA says. It takes the DELTA setting in use, which
+  // the shadow register no longer holds once it has been written again.
   assign beat_enters = advance_i && info_i.valid;
-  assign delta_load = info_i.valid && info_i.est_switch && !settings_i.keep_delta;
-  assign delta = delta_load ? settings_i.delta : delta_next_q;
-  assign delta_step = phase_t'(delta);
+  assign restart = info_i.valid && info_i.restart;
+  assign restart_enters = advance_i && restart;
+  assign switching = info_i.valid && info_i.est_switch;
+  assign setting_delta = switching ? settings_i.delta : setting_delta_q;
+  assign delta_load = restart || (switching && !settings_i.keep_delta);
+  assign delta = delta_load ? setting_delta : delta_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setting_delta_q <= SettingsReset.delta;
+    end else if (advance_i && switching) begin
+      setting_delta_q <= settings_i.delta;
+    end
+  end
+  assign delta_step   = phase_t'(delta);
+
+  // Updates owed by the estimator
+  // Every beat that enters owes one update, and they arrive in beat order. A restart turns all that are
+  // owed into stale ones, which are dropped as they arrive, including one arriving with the restart.
+  assign update_stale = stale_q != '0 || restart_enters;
+  assign update_taken = update_valid_i && !update_stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q  <= '0;
+      stale_q <= '0;
+    end else if (restart_enters) begin
+      owed_q  <= fill_t'(1);
+      stale_q <= stale_q + owed_q - fill_t'(update_valid_i);
+    end else begin
+      owed_q  <= owed_q + fill_t'(beat_enters) - fill_t'(update_valid_i && stale_q == '0);
+      stale_q <= stale_q - fill_t'(update_valid_i && stale_q != '0);
+    end
+  end
 
   // Update queue, one entry per beat from the estimator, popped K beats later
   // An update may arrive in the very cycle in which it is due, so an empty queue passes it straight on. It
-  // is written and popped at the same edge, which leaves the queue empty.
-  assign update_due = beats_q == fill_t'(Delay);
+  // is written and popped at the same edge, which leaves the queue empty. A restarted beat counts as the
+  // first beat after reset.
+  assign update_due = beats_q == fill_t'(Delay) && !restart;
   assign pop = beat_enters && update_due;
   assign queue_empty = fill_q == '0;
   always_comb begin
@@ -149,7 +196,7 @@ module cpr_freq #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (update_valid_i) begin
+    if (update_taken) begin
       queue_q[write_q] <= update_i;
     end
   end
@@ -160,16 +207,21 @@ module cpr_freq #(
       read_q  <= '0;
       fill_q  <= '0;
       beats_q <= '0;
+    end else if (restart_enters) begin
+      write_q <= '0;
+      read_q  <= '0;
+      fill_q  <= '0;
+      beats_q <= fill_t'(1);
     end else begin
-      if (update_valid_i) begin
+      if (update_taken) begin
         write_q <= next_pointer(write_q);
       end
       if (pop) begin
         read_q <= next_pointer(read_q);
       end
-      if (update_valid_i && !pop) begin
+      if (update_taken && !pop) begin
         fill_q <= fill_q + fill_t'(1);
-      end else if (pop && !update_valid_i) begin
+      end else if (pop && !update_taken) begin
         fill_q <= fill_q - fill_t'(1);
       end
       if (beat_enters && !update_due) begin
@@ -192,11 +244,13 @@ module cpr_freq #(
   assign delta_o = delta_q;
 
   // Phase accumulator
+  assign phase_start = restart ? '0 : phase_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
     end else if (advance_i && info_i.valid) begin
-      phase_q <= phase_q + scale_phase(delta_step, Lanes);
+      phase_q <= phase_start + scale_phase(delta_step, Lanes);
     end
   end
 
@@ -218,7 +272,7 @@ module cpr_freq #(
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     // Lane phase and table index
-    assign index[lane] = phase_index(phase_q + scale_phase(delta_step, lane));
+    assign index[lane] = phase_index(phase_start + scale_phase(delta_step, lane));
 
     // Sine and cosine
     cpr_sincos u_sincos (
@@ -287,10 +341,15 @@ module cpr_freq #(
       delta_next_q
   ));
   a_update_arrived :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> !queue_empty || update_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> !queue_empty || update_taken);
   a_queue_not_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      update_valid_i && !pop |-> fill_q < fill_t'(Delay));
+      update_taken && !pop |-> fill_q < fill_t'(Delay));
+  a_update_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_i |-> owed_q != '0 || stale_q != '0);
+  a_owed_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(owed_q) + 32'(stale_q) <= Delay + 1);
   a_beat_count_saturates :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beats_q <= fill_t'(Delay));
   a_info_holds :

@@ -3,7 +3,8 @@
 // Each beat's joint terms are multiplied by the conjugate of their predecessors and summed exactly into the
 // differential sum E, whose magnitude decides whether the beat carries signal. E is then normalized to 20
 // bits and a vectoring CORDIC takes its arg as a 16-bit angle, which the loop gain scales into the update of
-// the frequency offset. The flag leaves after three stages and the update after eleven.
+// the frequency offset. The flag leaves after three stages and the update after eleven. A restarted beat
+// pairs its lane 0 with zero.
 module cpr_freq_est #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
@@ -173,6 +174,7 @@ module cpr_freq_est #(
   loop_set_t beat_set;
 
   cplx_term_t last_term_q;
+  cplx_term_t previous_term;
   cplx_product_t [Lanes-1:0] product_d;
   cplx_product_t [Lanes-1:0] product_q;
 
@@ -196,7 +198,7 @@ module cpr_freq_est #(
   update_t update_d;
   update_t update_q;
 
-  // Only the loop settings and the beat's valid and switch bits are used here
+  // Only the loop settings and the beat's valid, switch and restart bits are used here
   assign unused_inputs = ^{info_i, settings_i};
 
   // Settings in force for the entering beat
@@ -241,9 +243,11 @@ module cpr_freq_est #(
   end
 
   // Stage 1: differential products, lane 0 against the last lane of the previous beat
+  assign previous_term = (info_i.valid && info_i.restart) ? '0 : last_term_q;
+
   always_comb begin
     for (int unsigned k = 0; k < Lanes; k++) begin
-      product_d[k] = differential(term_i[k], (k == 0) ? last_term_q : term_i[k-1]);
+      product_d[k] = differential(term_i[k], (k == 0) ? previous_term : term_i[k-1]);
     end
   end
 

@@ -2,9 +2,10 @@
 //
 // Each accepted beat is registered together with its sideband: whether it followed its predecessor
 // closely enough to serve as look-ahead, which lanes carry pilots and what they should hold, and where a
-// pending APPLY takes over. The pilot counter keeps the lane of the next pilot of the running frame, counted
-// from lane 0 of the next beat, and its pilot number. The lowest frame-start bit of a beat restarts the count
-// there, and pilots of the old count below that lane still stand.
+// pending APPLY or RESTART takes over. The pilot counter keeps the lane of the next pilot of the running
+// frame, counted from lane 0 of the next beat, and its pilot number. The lowest frame-start bit of a beat
+// restarts the count there, and pilots of the old count below that lane still stand. A restarted beat is
+// treated as if no frame start had been seen before it.
 module cpr_ingress #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type in_beat_t = cpr_beat_pkg::in_beat_t,
@@ -19,6 +20,8 @@ module cpr_ingress #(
     input  cpr_pkg::settings_t                 settings_i,
     input  logic                               apply_request_i,
     output logic                               apply_tagged_o,
+    input  logic                               restart_request_i,
+    output logic                               restart_tagged_o,
     output logic                               sync_o,
     output info_t                              info_o,
     output cpr_pkg::cplx8_t    [CFG.lanes-1:0] x_o,
@@ -56,6 +59,7 @@ module cpr_ingress #(
   lane_t frame_lane;
 
   logic synced_q;
+  logic synced;
   logic synced_d;
   position_t position_q;
   pilot_index_t index_q;
@@ -125,6 +129,12 @@ module cpr_ingress #(
 
   assign near = idle_q <= IdleWidth'(CFG.gap_slack);
 
+  // Restart tag
+  // A restart forgets the frame before its beat, so everything below reads the synchronized state
+  // through it. The request comes straight from a register, which keeps this off the pilot path.
+  assign restart_tagged_o = accept && restart_request_i;
+  assign synced = synced_q && !restart_request_i;
+
   // Lowest frame start
   always_comb begin
     frame_found = |in_beat_i.frame_start;
@@ -137,10 +147,10 @@ module cpr_ingress #(
   end
 
   // Apply tags
-  assign tag_due = apply_request_i && (!synced_q || frame_found);
+  assign tag_due = apply_request_i && (!synced || frame_found);
   assign tag_symbol = accept && tag_due;
-  assign estimator_due = tag_due && (!synced_q || frame_lane == '0);
-  assign switch_lane = synced_q ? frame_lane : '0;
+  assign estimator_due = tag_due && (!synced || frame_lane == '0);
+  assign switch_lane = synced ? frame_lane : '0;
   assign apply_tagged_o = tag_symbol;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -180,7 +190,7 @@ module cpr_ingress #(
     old_count = '0;
     for (int i = 0; i < RunPilots; i++) begin
       old_lane[i]  = position_q + position_t'(i) * spacing(spacing_64_q);
-      old_valid[i] = synced_q && old_lane[i] < old_limit;
+      old_valid[i] = synced && old_lane[i] < old_limit;
       if (old_valid[i]) begin
         old_slot[i].valid = 1'b1;
         old_slot[i].lane = lane_t'(old_lane[i]);
@@ -249,7 +259,7 @@ module cpr_ingress #(
     index_d = run_base + pilot_index_t'(run_count);
   end
 
-  assign synced_d = synced_q || (accept && frame_found);
+  assign synced_d = synced || frame_found;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,9 +281,11 @@ module cpr_ingress #(
   always_comb begin
     info_d = '0;
     info_d.valid = in_valid_i;
-    info_d.sync = synced_q || (in_valid_i && frame_found);
+    info_d.sync = synced_q;
     if (in_valid_i) begin
+      info_d.sync = synced_d;
       info_d.near_tag = near;
+      info_d.restart = restart_request_i;
       info_d.sym_switch = tag_due;
       info_d.sym_switch_lane = tag_due ? switch_lane : '0;
       info_d.est_switch = estimator_due || estimator_pending_q;
@@ -318,8 +330,13 @@ module cpr_ingress #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       apply_tagged_o |-> apply_request_i && in_valid_i && in_ready_o);
   a_tag_at_frame_start_when_synced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_tagged_o && synced |-> frame_found);
+  a_restart_tag_needs_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      apply_tagged_o && synced_q |-> frame_found);
+      restart_tagged_o |-> restart_request_i && in_valid_i && in_ready_o);
+  a_restart_forgets_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart_tagged_o && !frame_found |=> !synced_q);
   a_no_request_while_estimator_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) estimator_pending_q |-> !apply_request_i);
   a_pilots_fit_slots :
@@ -336,7 +353,8 @@ module cpr_ingress #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !info_o.sync |-> info_o.pilot_mask == '0);
   a_bubble_carries_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !info_o.valid |-> !info_o.sym_switch && !info_o.est_switch && info_o.pilot_mask == '0);
+      !info_o.valid |-> !info_o.sym_switch && !info_o.est_switch && !info_o.restart &&
+          info_o.pilot_mask == '0);
   a_mask_counts_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
       info_o.pilot_mask

@@ -2,7 +2,8 @@
 // Each beat runs a forward, a backward and a head Brent-Kung scan, then one loop stage turns the forward
 // scan into the causal sums F with the state f carried from beat to beat. The anticausal sums B and the
 // lag terms take the head scan and the first F values of the next beat when it arrived near, and are
-// finished within the beat otherwise. Coefficient sets travel with the beats as a one-bit set tag.
+// finished within the beat otherwise. Coefficient sets travel with the beats as a one-bit set tag. A
+// restarted beat starts the loop from a zero state and, like a switching beat, lends no look-ahead.
 module cpr_wiener #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
@@ -133,6 +134,7 @@ module cpr_wiener #(
   head_row_t head_tap[1:WindowDepth];
 
   logic loop_switch;
+  logic loop_restart;
   shift_t loop_shift;
   shift_t loop_old_shift;
   logic loop_shrink_q;
@@ -149,6 +151,7 @@ module cpr_wiener #(
   logic [1:0] window_offset;
   logic successor_near;
   logic successor_switch;
+  logic successor_restart;
   logic look_ahead;
   logic look_ahead_early_q;
   logic [1:0] window_offset_early_q;
@@ -325,12 +328,20 @@ module cpr_wiener #(
   );
 
   // Beat loop and broadcast
-  assign loop_switch = valid_q[ScanStages] && info_q[ScanStages].est_switch;
+  assign loop_switch  = valid_q[ScanStages] && info_q[ScanStages].est_switch;
+  assign loop_restart = valid_q[ScanStages] && info_q[ScanStages].restart;
 
   for (genvar component = 0; component < Components; component++) begin : g_loop
-    assign state_start[component] = loop_switch ? rescale(
-        state_q[component], loop_shrink_q, loop_expand_q, loop_distance_q
-    ) : state_q[component];
+    always_comb begin
+      if (loop_restart) begin
+        state_start[component] = '0;
+      end else if (loop_switch) begin
+        state_start[component] =
+            rescale(state_q[component], loop_shrink_q, loop_expand_q, loop_distance_q);
+      end else begin
+        state_start[component] = state_q[component];
+      end
+    end
 
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       logic signed [StateWidth:0] sum;
@@ -393,15 +404,17 @@ module cpr_wiener #(
       end
     end
 
-    successor_near   = info_q[WindowStage-3].near_tag;
+    successor_near = info_q[WindowStage-3].near_tag;
     successor_switch = info_q[WindowStage-3].est_switch;
+    successor_restart = info_q[WindowStage-3].restart;
     for (int offset = 2; offset <= WindowDepth; offset++) begin
       if (window_offset == 2'(offset)) begin
-        successor_near   = info_q[WindowStage-2-offset].near_tag;
+        successor_near = info_q[WindowStage-2-offset].near_tag;
         successor_switch = info_q[WindowStage-2-offset].est_switch;
+        successor_restart = info_q[WindowStage-2-offset].restart;
       end
     end
-    look_ahead = window_found && successor_near && !successor_switch;
+    look_ahead = window_found && successor_near && !successor_switch && !successor_restart;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -571,7 +584,8 @@ module cpr_wiener #(
     for (int offset = 1; offset <= WindowDepth; offset++) begin
       if (window_offset_q == 2'(offset)) begin
         successor_in_window_near = valid_q[WindowStage-offset] &&
-            info_q[WindowStage-offset].near_tag && !info_q[WindowStage-offset].est_switch;
+            info_q[WindowStage-offset].near_tag && !info_q[WindowStage-offset].est_switch &&
+            !info_q[WindowStage-offset].restart;
       end
     end
   end

@@ -213,8 +213,11 @@ class Slicer:
         self.settings = dict(SETTINGS_RESET)
         self.previous = {"x": 0, "y": 0}
 
-    def beat(self, soft, polarization, switch):
+    def beat(self, soft, polarization, switch, restart=0):
         bits = []
+        if restart:
+            # A restarted beat decodes lane 0 against quadrant 0
+            self.previous[polarization] = 0
         for k, value in enumerate(soft):
             settings = switch[1] if switch is not None and k >= switch[0] else self.settings
             bits.append(hard(value, self.previous[polarization], settings))
@@ -225,8 +228,8 @@ class Slicer:
 def expected_line(beat, lanes, slicer):
     soft_x = [derotate(beat["x"][k], beat["theta"][k], beat["quadrant_x"][k]) for k in range(lanes)]
     soft_y = [derotate(beat["y"][k], beat["theta"][k], beat["quadrant_y"][k]) for k in range(lanes)]
-    hard_x = slicer.beat(soft_x, "x", beat["switch"])
-    hard_y = slicer.beat(soft_y, "y", beat["switch"])
+    hard_x = slicer.beat(soft_x, "x", beat["switch"], beat["restart"])
+    hard_y = slicer.beat(soft_y, "y", beat["switch"], beat["restart"])
     if beat["switch"] is not None:
         slicer.settings = dict(beat["switch"][1])
     fields = [
@@ -248,8 +251,8 @@ def expected_line(beat, lanes, slicer):
 
 
 def stimulus_line(beat, lanes):
-    flags = (beat["est_switch"] << 3) | (beat["slip"] << 2) | (beat["pilot_error_y"] << 1) | \
-        beat["pilot_error_x"]
+    flags = (beat["restart"] << 4) | (beat["est_switch"] << 3) | (beat["slip"] << 2) | \
+        (beat["pilot_error_y"] << 1) | beat["pilot_error_x"]
     # Switch word: sym_switch, lane, MOD, DIFF and SLICE from the most significant bit down
     switch_word = 0
     if beat["switch"] is not None:
@@ -259,7 +262,7 @@ def stimulus_line(beat, lanes):
             settings["slice_threshold"]
     words = [
         hex_word(switch_word, 1 + LANE_WIDTH + 2 + THRESHOLD_WIDTH),
-        hex_word(flags, 4),
+        hex_word(flags, 5),
         hex_word(beat["pilot_mask"], lanes),
         hex_word(beat["frame_start"], lanes),
         hex_word(pack(beat["quadrant_y"], 2), 2 * lanes),
@@ -291,6 +294,8 @@ def main():
         thresholds = in_use if m % 3 == 1 else None
         beat = random_beat(rng, args.lanes, corner=(m % 8 == 0), thresholds=thresholds)
         beat["switch"] = switch
+        # Restarts on the first beat, on some switching beats and now and then
+        beat["restart"] = int(m == 0 or (switch is not None and rng.random() < 0.3) or rng.random() < 0.05)
         beats.append(beat)
     slicer = Slicer()
     out = pathlib.Path(args.out)

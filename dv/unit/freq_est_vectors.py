@@ -80,9 +80,16 @@ class FreqEstModel:
     def note(self, key):
         self.stats[key] = self.stats.get(key, 0) + 1
 
-    def beat(self, switch, loop, gain, threshold, terms):
+    def beat(self, switch, loop, gain, threshold, terms, restart=0):
         if switch:
             self.loop, self.gain, self.threshold = loop, gain, threshold
+        if restart:
+            # Lane 0 of a restarted beat pairs with zero
+            if self.last != (0, 0):
+                self.note("restart drops the last term")
+            if switch:
+                self.note("restart on a switch")
+            self.last = (0, 0)
         er, ei = differential_sum(terms, self.last)
         self.last = terms[-1]
         level = abs(er) + abs(ei)
@@ -121,13 +128,14 @@ class Stream:
         self.lines = []
         self.expected = []
 
-    def cycle(self, reset=0, advance=1, valid=0, switch=0, loop=0, gain=0, threshold=0, terms=None):
+    def cycle(self, reset=0, advance=1, valid=0, switch=0, loop=0, gain=0, threshold=0, terms=None,
+              restart=0):
         terms = terms or [(0, 0)] * self.lanes
         if reset:
             self.model.reset()
         elif advance and valid:
-            self.expected.append(self.model.beat(switch, loop, gain, threshold, terms))
-        self.lines.append(f"{reset:x} {advance:x} {valid:x} {switch:x} {loop:x} {gain:x} "
+            self.expected.append(self.model.beat(switch, loop, gain, threshold, terms, restart))
+        self.lines.append(f"{reset:x} {advance:x} {valid:x} {switch:x} {restart:x} {loop:x} {gain:x} "
                           f"{threshold:04x} {pack_terms(terms)}")
 
 
@@ -214,13 +222,15 @@ def run(rng, lanes):
     state = {"phase": 0.0}
     settings = {"loop": 0, "gain": 0, "threshold": SIGNAL_RESET}
     pending = None
+    # Restart bits on stalled beats and bubbles, which must not act
+    stray = {"restart": 0.0}
 
     def settings_word(switch):
         if switch:
             return settings["loop"], settings["gain"], settings["threshold"]
         return rng.randint(0, 1), rng.randrange(8), rng.randrange(1 << SIGNAL_BITS)
 
-    def step(terms, switch_to=None, force=False):
+    def step(terms, switch_to=None, force=False, restart=0):
         """One beat, after random stalls and bubbles that carry junk."""
         nonlocal pending
         if switch_to is not None:
@@ -230,18 +240,20 @@ def run(rng, lanes):
             if rng.random() < 0.5:
                 stream.cycle(advance=0, valid=rng.randint(0, 1), switch=rng.randint(0, 1),
                              loop=rng.randint(0, 1), gain=rng.randrange(8),
-                             threshold=rng.randrange(1 << SIGNAL_BITS), terms=junk)
+                             threshold=rng.randrange(1 << SIGNAL_BITS), terms=junk,
+                             restart=int(rng.random() < stray["restart"]))
             else:
                 stream.cycle(valid=0, switch=rng.randint(0, 1), loop=rng.randint(0, 1),
                              gain=rng.randrange(8), threshold=rng.randrange(1 << SIGNAL_BITS),
-                             terms=junk)
+                             terms=junk, restart=int(rng.random() < stray["restart"]))
         switch = 0
         if pending is not None:
             settings.update(pending)
             pending = None
             switch = 1
         loop, gain, threshold = settings_word(switch)
-        stream.cycle(valid=1, switch=switch, loop=loop, gain=gain, threshold=threshold, terms=terms)
+        stream.cycle(valid=1, switch=switch, loop=loop, gain=gain, threshold=threshold, terms=terms,
+                     restart=restart)
 
     # Reset settings: the loop is off, so every update is zero
     for _ in range(6):
@@ -285,10 +297,23 @@ def run(rng, lanes):
             terms = random_terms(rng, lanes, kind)
         step(terms, switch_to=switch_to, force=rng.random() < 0.5)
 
+    # Restarts between bubbles and stalls, on switching beats and on consecutive beats
+    stray["restart"] = 0.3
+    for _ in range(12):
+        step(tone(rng, lanes, state, 0.01, 1500, 0.02))
+        step(tone(rng, lanes, state, 0.01, 1500, 0.02), restart=1)
+        step(tone(rng, lanes, state, -0.02, 900, 0.02), restart=1,
+             switch_to={"loop": 1, "gain": rng.randrange(8), "threshold": rng.randrange(16)})
+        step(tone(rng, lanes, state, 0.03, 2047, 0.02), restart=rng.randint(0, 1), force=True)
+        step(random_terms(rng, lanes, rng.choice(("uniform", "extreme", "corner"))), restart=1,
+             force=rng.random() < 0.5)
+    stray["restart"] = 0.0
+
     # Reset with beats in flight, then back-to-back beats after it
     stream.cycle(valid=1, terms=random_terms(rng, lanes, "uniform"))
     stream.cycle(reset=1, advance=0)
     settings.update({"loop": 0, "gain": 0, "threshold": SIGNAL_RESET})
+    step(tone(rng, lanes, state, 0.003, 1200, 0.01), force=True, restart=1)
     for _ in range(4):
         step(tone(rng, lanes, state, 0.003, 1200, 0.01), force=True)
     step(tone(rng, lanes, state, -0.004, 1200, 0.01), switch_to={"loop": 1, "gain": 0, "threshold": 3})
@@ -318,7 +343,8 @@ def main():
     for key in sorted(stream.model.stats):
         print(f"  {key:24} {stream.model.stats[key]}")
     needed = ["signal edge -1", "signal edge 0", "zero sum", "power of two"] + \
-        [f"gain {gain}" for gain in range(8)] + [f"shift {s}" for s in range(0, 9)]
+        [f"gain {gain}" for gain in range(8)] + [f"shift {s}" for s in range(0, 9)] + \
+        ["restart drops the last term", "restart on a switch"]
     missing = [key for key in needed if not stream.model.stats.get(key)]
     if missing:
         raise SystemExit("stimulus misses: " + ", ".join(missing))

@@ -49,16 +49,29 @@ class FreqModel:
     def reset(self):
         self.phase = 0
         self.delta = 0
+        self.setting = 0
         self.updates = []
 
     def note(self, key):
         self.stats[key] = self.stats.get(key, 0) + 1
 
-    def beat(self, switch, keep, delta, update, xs, ys):
+    def beat(self, switch, keep, delta, update, xs, ys, restart=0):
+        # The DELTA setting in use changes at every switch, and the shadow is only read there
+        if switch:
+            self.setting = delta
+        if restart:
+            # Zero accumulator, offset from the DELTA in use whatever KEEP_DELTA says, and the beat count
+            # starts over
+            self.phase = 0
+            self.updates = []
+            if switch:
+                self.note("restart on a switch keeping delta" if keep else "restart on a switch loading delta")
+            elif self.setting != delta:
+                self.note("restart with another shadow delta")
         n = len(self.updates)
         due = self.updates[n - K_DELAY - 1] if n >= K_DELAY + 1 else 0
-        if switch and not keep:
-            self.delta = delta
+        if restart or (switch and not keep):
+            self.delta = self.setting
             if due:
                 self.note("load with queued updates")
         else:
@@ -126,7 +139,7 @@ class Stream:
         return self.rng.random() < 0.3
 
     def cycle(self, reset=0, advance=1, valid=0, switch=0, keep=0, delta=0, update=None, xs=None,
-              ys=None):
+              ys=None, restart=0):
         lanes = self.lanes
         xs = xs or random_samples(self.rng, lanes)
         ys = ys or random_samples(self.rng, lanes)
@@ -150,12 +163,18 @@ class Stream:
             if valid:
                 if update is None:
                     update = wrap(self.rng.randrange(1 << UPDATE_BITS), UPDATE_BITS)
-                d, out_x, out_y = self.model.beat(switch, keep, delta, update, xs, ys)
+                if restart:
+                    # The updates still owed for earlier beats arrive later and must be dropped
+                    if self.undelivered:
+                        self.model.note("restart with updates owed")
+                    if self.policy == "eager" and len(self.model.updates) >= K_DELAY:
+                        self.model.note("restart with updates queued")
+                d, out_x, out_y = self.model.beat(switch, keep, delta, update, xs, ys, restart)
                 self.deltas.append(d)
                 self.in_flight.append([0, (out_x, out_y)])
                 self.undelivered.append((self.beats, update))
                 self.beats += 1
-        self.lines.append(f"{reset:x} {advance:x} {valid:x} {switch:x} {keep:x} "
+        self.lines.append(f"{reset:x} {advance:x} {valid:x} {switch:x} {keep:x} {restart:x} "
                           f"{delta & ((1 << DELTA_BITS) - 1):x} {update_valid:x} "
                           f"{update_value & ((1 << UPDATE_BITS) - 1):x} "
                           f"{pack(xs, SAMPLE_BITS)} {pack(ys, SAMPLE_BITS)}")
@@ -166,7 +185,8 @@ class Stream:
             advance = self.rng.randint(0, 1)
             self.cycle(advance=advance, valid=0 if advance else self.rng.randint(0, 1),
                        switch=self.rng.randint(0, 1), keep=self.rng.randint(0, 1),
-                       delta=self.rng.randrange(1 << DELTA_BITS))
+                       delta=self.rng.randrange(1 << DELTA_BITS),
+                       restart=int(self.rng.random() < self.stray_restart))
         self.cycle(valid=1, **fields)
 
     def flush(self):
@@ -175,10 +195,16 @@ class Stream:
         assert not self.in_flight
 
     gaps = 0.2
+    # Restart bits on stalled beats and bubbles, which must not act
+    stray_restart = 0.0
 
 
 def small_update(rng):
     return rng.randint(-(1 << 17), (1 << 17) - 1)
+
+
+def sign_free(rng):
+    return rng.randint(-(1 << 16), (1 << 16) - 1)
 
 
 def run(rng, lanes):
@@ -233,6 +259,37 @@ def run(rng, lanes):
     for _ in range(2 * K_DELAY):
         plain()
 
+    # Restarts with updates queued and owed, between bubbles and stalls, and on switching beats
+    stream.gaps = 0.3
+    stream.stray_restart = 0.3
+    for policy in ("lazy", "eager", "random"):
+        stream.policy = policy
+        for _ in range(K_DELAY + 3):
+            plain(update=sign_free(rng))
+        plain(restart=1, delta=rng.randint(-top - 1, top))
+        for _ in range(rng.choice((0, 2, 7))):
+            plain()
+        plain(restart=1, switch=1, keep=1, delta=rng.randint(-top - 1, top))
+        for _ in range(K_DELAY + 4):
+            plain()
+        plain(restart=1, switch=1, keep=0, delta=rng.randint(-top - 1, top))
+        for _ in range(2 * K_DELAY):
+            plain()
+
+    # Restarts on consecutive beats and a few beats apart, without gaps
+    stream.gaps = 0.0
+    for policy in ("lazy", "eager"):
+        stream.policy = policy
+        for _ in range(K_DELAY + 1):
+            plain()
+        for spacing in (1, 1, 2, 3, 5, 17, 18, 19):
+            plain(restart=1, delta=rng.randint(-top - 1, top))
+            for _ in range(spacing - 1):
+                plain()
+        for _ in range(2 * K_DELAY):
+            plain()
+    stream.stray_restart = 0.0
+
     # Reset with updates queued, then a fresh start
     stream.gaps = 0.3
     stream.policy = "random"
@@ -241,6 +298,13 @@ def run(rng, lanes):
     for _ in range(3 * K_DELAY):
         plain()
     plain(switch=1, keep=0, delta=rng.randint(-top - 1, top))
+    for _ in range(2 * K_DELAY):
+        plain()
+
+    # Reset, and a restart on the first beat after it
+    stream.cycle(advance=1)
+    stream.cycle(reset=1, advance=0)
+    plain(restart=1, delta=rng.randint(-top - 1, top))
     for _ in range(2 * K_DELAY):
         plain()
     for _ in range(2 * K_DELAY):
@@ -267,7 +331,9 @@ def main():
     for key in sorted(stream.model.stats):
         print(f"  {key:28} {stream.model.stats[key]}")
     needed = ["load with queued updates", "switch keeping delta", "wrap up", "wrap down",
-              "update due on arrival"]
+              "update due on arrival", "restart with updates owed", "restart with updates queued",
+              "restart on a switch keeping delta", "restart on a switch loading delta",
+              "restart with another shadow delta"]
     missing = [key for key in needed if not stream.model.stats.get(key)]
     if missing:
         raise SystemExit("stimulus misses: " + ", ".join(missing))

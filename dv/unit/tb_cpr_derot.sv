@@ -25,6 +25,7 @@ module tb_cpr_derot;
   typedef quadrant_t [Lanes-1:0] quadrant_beat_t;
 
   typedef struct packed {
+    logic restart;
     logic est_switch;
     logic slip;
     logic pilot_error_y;
@@ -128,7 +129,7 @@ module tb_cpr_derot;
     int fields;
     int unsigned expected_count;
     logic [$bits(switch_t)-1:0] switch_tag;
-    logic [3:0] flags;
+    logic [$bits(flags_t)-1:0] flags;
     logic [Lanes-1:0] pilot_mask;
     logic [Lanes-1:0] frame_start;
     logic [$bits(quadrant_beat_t)-1:0] quadrant_y;
@@ -246,6 +247,7 @@ module tb_cpr_derot;
       info.sym_switch_lane = item.switch_tag.lane;
     end
     info.est_switch = item.flags.est_switch;
+    info.restart = item.flags.restart;
     info.pilot_mask = item.pilot_mask;
     info.frame_start = item.frame_start;
     info_in = info;

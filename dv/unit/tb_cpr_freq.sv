@@ -81,6 +81,7 @@ module tb_cpr_freq;
     logic [3:0] valid_flag;
     logic [3:0] switch_flag;
     logic [3:0] keep_flag;
+    logic [3:0] restart_flag;
     logic [DeltaWidth-1:0] delta;
     logic [3:0] update_flag;
     logic [UpdateWidth-1:0] update_next;
@@ -127,12 +128,13 @@ module tb_cpr_freq;
     )) begin
       fields = $fscanf(
           stimulus_file,
-          "%h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h\n",
           reset_flag,
           advance_flag,
           valid_flag,
           switch_flag,
           keep_flag,
+          restart_flag,
           delta,
           update_flag,
           update_next,
@@ -142,7 +144,7 @@ module tb_cpr_freq;
       if (fields <= 0) begin
         break;
       end
-      if (fields != 10) begin
+      if (fields != 11) begin
         $fatal(1, "stimulus line %0d has %0d fields", cycles + 1, fields);
       end
       @(negedge clk);
@@ -174,6 +176,7 @@ module tb_cpr_freq;
       info_in = random_info();
       info_in.valid = valid_flag[0];
       info_in.est_switch = switch_flag[0];
+      info_in.restart = restart_flag[0];
       x_in = x_next;
       y_in = y_next;
       entered = rst_n && advance && info_in.valid;

@@ -103,6 +103,7 @@ module tb_cpr_freq_est;
     logic [3:0] advance_flag;
     logic [3:0] valid_flag;
     logic [3:0] switch_flag;
+    logic [3:0] restart_flag;
     logic [3:0] loop_flag;
     logic [3:0] gain;
     logic [SignalWidth-1:0] threshold;
@@ -137,18 +138,19 @@ module tb_cpr_freq_est;
     )) begin
       fields = $fscanf(
           stimulus_file,
-          "%h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h\n",
           reset_flag,
           advance_flag,
           valid_flag,
           switch_flag,
+          restart_flag,
           loop_flag,
           gain,
           threshold,
           terms
       );
       if (fields <= 0) break;
-      if (fields != 8) $fatal(1, "stimulus line %0d has %0d fields", cycles + 1, fields);
+      if (fields != 9) $fatal(1, "stimulus line %0d has %0d fields", cycles + 1, fields);
       @(negedge clk);
       cycles++;
 
@@ -176,6 +178,7 @@ module tb_cpr_freq_est;
       info_in = random_info();
       info_in.valid = valid_flag[0];
       info_in.est_switch = switch_flag[0];
+      info_in.restart = restart_flag[0];
       settings = SettingsReset;
       for (int bit_index = 0; bit_index < $bits(settings_t); bit_index++) begin
         settings[bit_index] = 1'($urandom);

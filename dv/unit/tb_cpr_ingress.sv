@@ -1,4 +1,5 @@
-// Ingress unit testbench: directed pilot and apply cases, then a random run against a per-symbol model
+// Ingress unit testbench: directed pilot, apply and restart cases, then a random run against a per-symbol
+// model
 `include "cpr_typedef.svh"
 
 module tb_cpr_ingress #(
@@ -30,6 +31,8 @@ module tb_cpr_ingress #(
   settings_t settings = SettingsReset;
   logic apply_request = 1'b0;
   logic apply_tagged;
+  logic restart_request = 1'b0;
+  logic restart_tagged;
   logic sync;
   info_t info;
   cplx8_t [Lanes-1:0] x_out;
@@ -38,6 +41,7 @@ module tb_cpr_ingress #(
   int errors = 0;
   int beats = 0;
   int tags = 0;
+  int restarts = 0;
   int three_pilot_beats = 0;
   // cycles until the emulated register file takes another APPLY
   int apply_busy = 0;
@@ -65,6 +69,8 @@ module tb_cpr_ingress #(
       .settings_i(settings),
       .apply_request_i(apply_request),
       .apply_tagged_o(apply_tagged),
+      .restart_request_i(restart_request),
+      .restart_tagged_o(restart_tagged),
       .sync_o(sync),
       .info_o(info),
       .x_o(x_out),
@@ -122,6 +128,8 @@ module tb_cpr_ingress #(
   // One clock cycle with the model beside it
   task automatic step(bit valid, bit adv, in_beat_t beat);
     bit accept;
+    bit exp_restart;
+    bit synced_before;
     bit exp_tag;
     bit exp_est;
     bit exp_near;
@@ -145,18 +153,23 @@ module tb_cpr_ingress #(
 
     f = -1;
     for (int k = Lanes - 1; k >= 0; k--) if (beat.frame_start[k]) f = k;
-    exp_tag  = accept && apply_request && (!m_synced || f >= 0);
-    exp_est  = accept && ((exp_tag && (!m_synced || f == 0)) || m_est_pending);
+    // A restarted beat sees an unsynchronized engine
+    exp_restart = accept && restart_request;
+    synced_before = m_synced && !exp_restart;
+    exp_tag = accept && apply_request && (!synced_before || f >= 0);
+    exp_est = accept && ((exp_tag && (!synced_before || f == 0)) || m_est_pending);
     exp_near = !m_first && m_idle <= GapSlack;
     if (apply_tagged !== exp_tag)
       fail($sformatf("apply_tagged %0b, expected %0b", apply_tagged, exp_tag));
+    if (restart_tagged !== exp_restart)
+      fail($sformatf("restart_tagged %0b, expected %0b", restart_tagged, exp_restart));
 
     // Walk the beat symbol by symbol
     offset = m_offset;
     spacing = m_spacing;
     table_now = m_table;
-    synced_now = m_synced;
-    if (exp_tag && !m_synced) begin
+    synced_now = synced_before;
+    if (exp_tag && !synced_before) begin
       spacing = settings.pilot_spacing_64 ? 64 : 32;
       foreach (table_now[i]) table_now[i] = settings.pilot_table[i];
     end
@@ -198,13 +211,16 @@ module tb_cpr_ingress #(
       beats++;
       if (count == 3) three_pilot_beats++;
       if (exp_tag) tags++;
+      if (exp_restart) restarts++;
+      if (info.restart !== exp_restart)
+        fail($sformatf("restart %0b, expected %0b", info.restart, exp_restart));
       if (info.valid !== 1'b1) fail("accepted beat not valid");
       if (info.near_tag !== exp_near)
         fail($sformatf("near %0b, expected %0b", info.near_tag, exp_near));
       if (info.sync !== synced_now)
         fail($sformatf("sync %0b, expected %0b", info.sync, synced_now));
       if (info.sym_switch !== exp_tag) fail("sym_switch");
-      if (exp_tag && info.sym_switch_lane !== lane_t'(m_synced ? f : 0)) begin
+      if (exp_tag && info.sym_switch_lane !== lane_t'(synced_before ? f : 0)) begin
         fail($sformatf("sym_switch_lane %0d", info.sym_switch_lane));
       end
       if (info.est_switch !== exp_est)
@@ -225,7 +241,7 @@ module tb_cpr_ingress #(
       m_offset = offset;
       m_spacing = spacing;
       m_table = table_now;
-      m_est_pending = exp_tag && m_synced && f > 0;
+      m_est_pending = exp_tag && synced_before && f > 0;
       m_synced = synced_now;
       m_idle = 0;
       m_first = 0;
@@ -237,6 +253,7 @@ module tb_cpr_ingress #(
       apply_request = 1'b0;
       apply_busy = 2 * Latency;
     end
+    if (exp_restart) restart_request = 1'b0;
   endtask
 
   task automatic beat_step(int frame_a = -1, int frame_b = -1);
@@ -300,6 +317,7 @@ module tb_cpr_ingress #(
     advance = 1'b0;
     in_valid = 1'b1;
     apply_request = 1'b0;
+    restart_request = 1'b0;
     repeat (3) begin
       @(posedge clk);
       #1;
@@ -444,7 +462,142 @@ module tb_cpr_ingress #(
     expect_pilots(7, entry_b(1));
   endtask
 
-  // Random stream with rare frame starts and applies
+  task automatic expect_restart(bit restart, bit synced);
+    if (info.restart !== restart || info.sync !== synced || sync !== synced) begin
+      fail($sformatf(
+           "directed restart %0b sync %0b/%0b, expected %0b sync %0b",
+           info.restart,
+           info.sync,
+           sync,
+           restart,
+           synced
+           ));
+    end
+  endtask
+
+  // Restarts, from reset on, lane numbers for 48 lanes
+  task automatic directed_restart_full();
+    do_reset();
+
+    // The first beat after reset takes the restart
+    restart_request = 1'b1;
+    beat_step();
+    expect_restart(1'b1, 1'b0);
+    expect_pilots();
+    beat_step();
+    expect_restart(1'b0, 1'b0);
+
+    settings = make_settings(1'b0, 1'b0);
+    apply_request = 1'b1;
+    beat_step();
+    expect_tags(1'b1, 0, 1'b1);
+    beat_step(0);
+    expect_pilots(0, entry_a(0), 32, entry_a(1));
+    beat_step();
+    expect_pilots(16, entry_a(2));
+
+    // Held over bubbles and a stall, then the old pilots at 0 and 32 are dropped
+    restart_request = 1'b1;
+    idle_step(2);
+    step(1'b1, 1'b0, random_beat(-1, -1));
+    beat_step();
+    expect_restart(1'b1, 1'b0);
+    expect_pilots();
+    if (info.near_tag !== 1'b1) fail("restart beat after two idle cycles and a stall not near");
+    beat_step();
+    expect_restart(1'b0, 1'b0);
+    expect_pilots();
+
+    // A frame start in the restarted beat synchronizes again from its own lane
+    beat_step(0);
+    expect_pilots(0, entry_a(0), 32, entry_a(1));
+    beat_step();
+    expect_pilots(16, entry_a(2));
+    restart_request = 1'b1;
+    beat_step(10);
+    expect_restart(1'b1, 1'b1);
+    expect_pilots(10, entry_a(0), 42, entry_a(1));
+    beat_step();
+    expect_pilots(26, entry_a(2));
+
+    // A pending APPLY takes the restarted beat at lane 0, for both groups
+    settings = make_settings(1'b1, 1'b1);
+    apply_request = 1'b1;
+    beat_step();
+    expect_tags(1'b0, 0, 1'b0);
+    expect_pilots(10, entry_a(3), 42, entry_a(4));
+    restart_request = 1'b1;
+    beat_step();
+    expect_restart(1'b1, 1'b0);
+    expect_tags(1'b1, 0, 1'b1);
+    expect_pilots();
+
+    // APPLY, RESTART and a frame start at lane 20 in one beat
+    settings = make_settings(1'b0, 1'b0);
+    apply_request = 1'b1;
+    restart_request = 1'b1;
+    beat_step(20);
+    expect_restart(1'b1, 1'b1);
+    expect_tags(1'b1, 0, 1'b1);
+    expect_pilots(20, entry_a(0));
+    beat_step();
+    expect_pilots(4, entry_a(1), 36, entry_a(2));
+
+    // The estimator switch behind a tag at lane 30 still lands on the restarted beat after it
+    settings = make_settings(1'b1, 1'b1);
+    apply_request = 1'b1;
+    beat_step(30);
+    expect_tags(1'b1, 30, 1'b0);
+    expect_pilots(20, entry_a(3), 30, entry_b(0));
+    restart_request = 1'b1;
+    beat_step();
+    expect_restart(1'b1, 1'b0);
+    expect_tags(1'b0, 0, 1'b1);
+    expect_pilots();
+    beat_step();
+    expect_restart(1'b0, 1'b0);
+    expect_tags(1'b0, 0, 1'b0);
+  endtask
+
+  task automatic directed_restart_layout();
+    do_reset();
+    restart_request = 1'b1;
+    beat_step();
+    expect_restart(1'b1, 1'b0);
+
+    settings = make_settings(1'b0, 1'b0);
+    apply_request = 1'b1;
+    beat_step();
+    expect_tags(1'b1, 0, 1'b1);
+    beat_step(0);
+    expect_pilots(0, entry_a(0));
+    beat_step();
+    beat_step();
+    expect_pilots(8, entry_a(1));
+
+    // The old pilot at lane 4 is dropped, the new count starts at lane 6
+    beat_step();
+    beat_step();
+    expect_pilots();
+    restart_request = 1'b1;
+    beat_step(6);
+    expect_restart(1'b1, 1'b1);
+    expect_pilots(6, entry_a(0));
+
+    // Pending APPLY with the restart
+    settings = make_settings(1'b1, 1'b1);
+    apply_request = 1'b1;
+    beat_step();
+    expect_tags(1'b0, 0, 1'b0);
+    restart_request = 1'b1;
+    idle_step(4);
+    beat_step();
+    expect_restart(1'b1, 1'b0);
+    expect_tags(1'b1, 0, 1'b1);
+    expect_pilots();
+  endtask
+
+  // Random stream with rare frame starts, applies and restarts
   task automatic random_run(int cycles);
     for (int c = 0; c < cycles; c++) begin
       int frame_a;
@@ -463,6 +616,7 @@ module tb_cpr_ingress #(
         settings.pilot_table[i] = pilot_entry_t'($urandom);
         apply_request = 1'b1;
       end
+      if (!restart_request && $urandom_range(120) == 0) restart_request = 1'b1;
       step(valid, adv, random_beat(frame_a, frame_b));
     end
   endtask
@@ -477,6 +631,11 @@ module tb_cpr_ingress #(
     end else begin
       directed_layout();
     end
+    if (Lanes == 48) begin
+      directed_restart_full();
+    end else begin
+      directed_restart_layout();
+    end
     random_run(RandomCycles);
 
     // Reset in the middle of a stream
@@ -486,8 +645,8 @@ module tb_cpr_ingress #(
     random_run(RandomCycles / 4);
 
     $display(
-        "tb_cpr_ingress lanes %0d: %0d beats, %0d tags, %0d beats with three pilots, %0d errors",
-        Lanes, beats, tags, three_pilot_beats, errors);
+        "tb_cpr_ingress lanes %0d: %0d beats, %0d tags, %0d restarts, %0d beats with three pilots, %0d errors",
+        Lanes, beats, tags, restarts, three_pilot_beats, errors);
     if (errors != 0) begin
       $fatal(1, "TEST FAILED tb_cpr_ingress");
     end

@@ -122,7 +122,7 @@ module tb_cpr_wiener;
     int stim_file;
     int cycles;
     int value;
-    int fields[7];
+    int fields[8];
 
     if (!$value$plusargs("stim=%s", stim_name) || !$value$plusargs("expect=%s", expect_name)) begin
       $fatal(1, "need +stim= and +expect=");
@@ -145,7 +145,7 @@ module tb_cpr_wiener;
     @(negedge clk);
 
     for (int cycle = 0; cycle < cycles; cycle++) begin
-      for (int field = 0; field < 7; field++) begin
+      for (int field = 0; field < 8; field++) begin
         if ($fscanf(stim_file, "%d", fields[field]) != 1) begin
           $fatal(1, "stimulus ends in cycle %0d", cycle);
         end
@@ -155,11 +155,12 @@ module tb_cpr_wiener;
       info_in.valid = fields[1][0];
       info_in.near_tag = fields[2][0];
       info_in.est_switch = fields[3][0];
-      info_in.frame_start = Lanes'(fields[4]);
+      info_in.restart = fields[4][0];
+      info_in.frame_start = Lanes'(fields[5]);
       info_in.pilot_mask = Lanes'($urandom);
       info_in.sym_switch = 1'($urandom);
-      settings.lag = 5'(fields[5]);
-      settings.u_shift = 4'(fields[6]);
+      settings.lag = 5'(fields[6]);
+      settings.u_shift = 4'(fields[7]);
       settings.delta = DeltaWidth'($urandom);
       for (int lane = 0; lane < Lanes; lane++) begin
         void'($fscanf(stim_file, "%d", value));
@@ -185,7 +186,8 @@ module tb_cpr_wiener;
     if (errors == 0) begin
       $display("TEST PASSED tb_cpr_wiener lanes %0d: %0d beats bit-exact", Lanes, beats_checked);
     end else begin
-      $error("TEST FAILED tb_cpr_wiener lanes %0d: %0d errors in %0d beats", Lanes, errors, beats_checked);
+      $error("TEST FAILED tb_cpr_wiener lanes %0d: %0d errors in %0d beats", Lanes, errors,
+             beats_checked);
     end
     $finish;
   end

@@ -71,6 +71,11 @@ def model(beats, lanes, d_max, stats=None):
             stats[direction] = stats.get(direction, 0) + 1
             state = [rescale(f, shift, new_shift) for f in state]
             lag, shift, b = new_lag, new_shift, [0] + list(table)
+        if beat["restart"]:
+            # The restarted beat is filtered from a zero state, after any rescale
+            key = "restart on a switch" if beat["switch"] else "restart"
+            stats[key] = stats.get(key, 0) + 1
+            state = [0, 0]
         parts = []
         for component in range(2):
             u = [term * 2**GUARD_BITS for term in beat["terms"][component]]
@@ -86,7 +91,8 @@ def model(beats, lanes, d_max, stats=None):
 
     estimates = []
     for m, item in enumerate(work):
-        look_ahead = m + 1 < len(beats) and beats[m + 1]["near"] and not beats[m + 1]["switch"]
+        look_ahead = (m + 1 < len(beats) and beats[m + 1]["near"] and not beats[m + 1]["switch"]
+                      and not beats[m + 1]["restart"])
         D, b = item["D"], item["b"]
         result = []
         for component in range(2):
@@ -166,6 +172,7 @@ def build(rng, lanes, d_max, beats_per_segment):
             "valid": rng.randrange(2) if valid_allowed else 0,
             "near": rng.randrange(2),
             "switch": rng.randrange(2),
+            "restart": rng.randrange(2),
             "tag": rng.randrange(2**lanes),
             "terms": [[rng.randrange(-2048, 2048) for _ in range(lanes)] for _ in range(2)],
         }
@@ -192,11 +199,13 @@ def build(rng, lanes, d_max, beats_per_segment):
             first = not beats
             near = (not first) and gap <= GAP_SLACK and rng.random() < 0.85
             switch = position == 0 and settings is not None
+            # Restarts right after reset, on some switching beats and now and then
+            restart = first or (switch and rng.random() < 0.3) or rng.random() < 0.04
             values, phase = terms(rng, mode, lanes, phase)
-            beat = {"near": near, "switch": switch, "settings": settings, "terms": values}
+            beat = {"near": near, "switch": switch, "restart": restart, "settings": settings, "terms": values}
             beats.append(beat)
             cycles.append({
-                "advance": 1, "valid": 1, "near": int(near), "switch": int(switch),
+                "advance": 1, "valid": 1, "near": int(near), "switch": int(switch), "restart": int(restart),
                 "tag": (len(beats) - 1) % 2**lanes, "terms": values, "shadow": shadow,
             })
             if switch:
@@ -228,16 +237,22 @@ def main():
         stim.write(f"{len(cycles)}\n")
         for cycle in cycles:
             lag, shift, table = cycle["shadow"]
-            fields = [cycle["advance"], cycle["valid"], cycle["near"], cycle["switch"], cycle["tag"],
+            fields = [cycle["advance"], cycle["valid"], cycle["near"], cycle["switch"], cycle["restart"],
+                      cycle["tag"],
                       lag, shift, *table, *cycle["terms"][0], *cycle["terms"][1]]
             stim.write(" ".join(str(v) for v in fields) + "\n")
     with open(args.expect, "w") as expect:
         expect.write(f"{len(estimates)}\n")
         for index, (re, im) in enumerate(estimates):
             expect.write(" ".join(str(v) for v in (index % 2**lanes, *re, *im)) + "\n")
-    look_ahead = sum(1 for m in range(len(beats) - 1) if beats[m + 1]["near"] and not beats[m + 1]["switch"])
+    look_ahead = sum(1 for m in range(len(beats) - 1)
+                     if beats[m + 1]["near"] and not beats[m + 1]["switch"] and not beats[m + 1]["restart"])
+    for key in ("restart", "restart on a switch"):
+        if not stats.get(key):
+            raise SystemExit(f"stimulus misses: {key}")
     print(f"{args.build}: {len(cycles)} cycles, {len(beats)} beats, {look_ahead} with look-ahead, "
           f"{sum(b['switch'] for b in beats)} switches, "
+          f"{sum(1 for m in range(1, len(beats)) if beats[m]['restart'] and beats[m]['near'])} near restarts, "
           + ", ".join(f"{count} {name}" for name, count in sorted(stats.items())))
 
 
