@@ -50,6 +50,8 @@ module cpr_ingress_slots_fv #(
       .settings_i(settings),
       .apply_request_i(apply_request_i),
       .apply_tagged_o(),
+      .restart_request_i(1'b0),
+      .restart_tagged_o(),
       .sync_o(),
       .info_o(info),
       .x_o(),

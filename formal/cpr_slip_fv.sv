@@ -43,6 +43,7 @@ module cpr_slip_fv
       .rst_ni(rst_ni),
       .advance_i(advance_i),
       .valid_i(valid_i),
+      .restart_i(1'b0),
       .slot_i(slot_i),
       .pilot_x_i(pilot_x_i),
       .pilot_y_i(pilot_y_i),
@@ -50,7 +51,12 @@ module cpr_slip_fv
       .quadrant_y_o(quadrant_y),
       .slip_o(slip_o),
       .pilot_error_x_o(),
-      .pilot_error_y_o()
+      .pilot_error_y_o(),
+      .judged_pilots_o(),
+      .slip_pilots_o(),
+      .pilot_errors_o(),
+      .residual_num_o(),
+      .residual_den_o()
   );
 
   // Slot order that the ingress guarantees

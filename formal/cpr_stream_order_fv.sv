@@ -97,6 +97,8 @@ module cpr_stream_order_fv #(
       .settings_i(SettingsReset),
       .apply_request_i(1'b0),
       .apply_tagged_o(),
+      .restart_request_i(1'b0),
+      .restart_tagged_o(),
       .sync_o(),
       .info_o(ingress_info),
       .x_o(ingress_pair.x),

@@ -18,4 +18,5 @@ cpr_modrem.sv
 cpr_wiener.sv
 cpr_unwrap.sv
 cpr_derot.sv
+cpr_monitors.sv
 cpr_top.sv

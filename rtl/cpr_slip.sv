@@ -4,34 +4,43 @@
 // the quadrant state is worked out first: the agreement test for each of the four relative rotations, and
 // the quadrant of each pilot vector and of their sum under every rotation. The slots are then judged in
 // lane order in one cycle, each seeing the state left by the one before, so the loop is only selects and
-// two-bit adds. The quadrants in force are handed out per lane.
+// two-bit adds. The quadrants in force are handed out per lane, with the beat's pilot counts and residual
+// sums for the monitors. A restart beat is judged from a cleared state.
 module cpr_slip
   import cpr_pkg::*;
 #(
     parameter int unsigned Lanes = 48,
     parameter int unsigned Slots = pilot_slots(Lanes)
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    advance_i,
-    input  logic                    valid_i,
-    input  pilot_slot_t [Slots-1:0] slot_i,
-    input  cplx8_t      [Slots-1:0] pilot_x_i,
-    input  cplx8_t      [Slots-1:0] pilot_y_i,
-    output quadrant_t   [Lanes-1:0] quadrant_x_o,
-    output quadrant_t   [Lanes-1:0] quadrant_y_o,
-    output logic                    slip_o,
-    output logic                    pilot_error_x_o,
-    output logic                    pilot_error_y_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            advance_i,
+    input  logic                            valid_i,
+    input  logic                            restart_i,
+    input  pilot_slot_t [        Slots-1:0] slot_i,
+    input  cplx8_t      [        Slots-1:0] pilot_x_i,
+    input  cplx8_t      [        Slots-1:0] pilot_y_i,
+    output quadrant_t   [        Lanes-1:0] quadrant_x_o,
+    output quadrant_t   [        Lanes-1:0] quadrant_y_o,
+    output logic                            slip_o,
+    output logic                            pilot_error_x_o,
+    output logic                            pilot_error_y_o,
+    output logic        [              1:0] judged_pilots_o,
+    output logic        [              1:0] slip_pilots_o,
+    output logic        [              2:0] pilot_errors_o,
+    output logic        [ResidualWidth-1:0] residual_num_o,
+    output logic        [ResidualWidth-1:0] residual_den_o
 );
 
   localparam int unsigned Rotations = 4;
   localparam int unsigned ProductWidth = 2 * SampleWidth;
   localparam int unsigned ScoreWidth = ProductWidth + 6;
   localparam int unsigned SumWidth = SampleWidth + 1;
+  localparam int unsigned ParityPairs = 4;
 
   typedef logic signed [ScoreWidth-1:0] score_t;
   typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic [ResidualWidth-1:0] residual_t;
 
   typedef struct packed {
     sum_t re;
@@ -44,6 +53,7 @@ module cpr_slip
     quadrant_t [Rotations-1:0] rotation_x;
     quadrant_t [Rotations-1:0] rotation_y;
     quadrant_t [Rotations-1:0][Rotations-1:0] rotation_sum;
+    residual_t [ParityPairs-1:0] residual;
   } pilot_view_t;
 
   typedef struct packed {
@@ -82,12 +92,19 @@ module cpr_slip
 
   pilot_view_t [Slots-1:0] view;
   slip_state_t state_q;
+  slip_state_t state_start;
   slip_state_t state_d;
   slip_state_t [Slots-1:0] state_before;
   slip_state_t [Slots-1:0] state_after;
   logic [Slots-1:0] slot_slip;
   logic [Slots-1:0] slot_error_x;
   logic [Slots-1:0] slot_error_y;
+  logic [Slots-1:0] slot_judged;
+  logic [1:0] judged_pilots_d;
+  logic [1:0] slip_pilots_d;
+  logic [2:0] pilot_errors_d;
+  residual_t residual_num_d;
+  residual_t residual_den_d;
   quadrant_t [Lanes-1:0] quadrant_x_d;
   quadrant_t [Lanes-1:0] quadrant_y_d;
   quadrant_t [Lanes-1:0] quadrant_x_q;
@@ -95,6 +112,11 @@ module cpr_slip
   logic slip_q;
   logic pilot_error_x_q;
   logic pilot_error_y_q;
+  logic [1:0] judged_pilots_q;
+  logic [1:0] slip_pilots_q;
+  logic [2:0] pilot_errors_q;
+  residual_t residual_num_q;
+  residual_t residual_den_q;
 
   // Per-pilot precomputation
   for (genvar s = 0; s < Slots; s++) begin : g_view
@@ -105,20 +127,29 @@ module cpr_slip
     score_t power;
     score_t threshold;
     score_t [Rotations-1:0] relative;
+    cplx_sum_t [1:0] pilot_pair;
+    score_t [1:0] magnitude;
+    score_t [1:0] re_im;
+    residual_t [1:0] skew_square;
+    residual_t [1:0] diagonal_square;
 
     // Table values removed
     assign pilot_a = rotate(widen(pilot_x_i[s]), slot_i[s].value_x);
     assign pilot_b = rotate(widen(pilot_y_i[s]), slot_i[s].value_y);
+    assign pilot_pair = {pilot_b, pilot_a};
 
     // a0 conj(b0) and the power, both independent of the quadrants
+    for (genvar p = 0; p < 2; p++) begin : g_magnitude
+      assign magnitude[p] = score_t'(pilot_pair[p].re) * score_t'(pilot_pair[p].re) +
+          score_t'(pilot_pair[p].im) * score_t'(pilot_pair[p].im);
+      assign re_im[p] = score_t'(pilot_pair[p].re) * score_t'(pilot_pair[p].im);
+    end
+
     assign dot = score_t'(pilot_a.re) * score_t'(pilot_b.re) +
         score_t'(pilot_a.im) * score_t'(pilot_b.im);
     assign skew = score_t'(pilot_a.im) * score_t'(pilot_b.re) -
         score_t'(pilot_a.re) * score_t'(pilot_b.im);
-    assign power = score_t'(pilot_a.re) * score_t'(pilot_a.re) +
-        score_t'(pilot_a.im) * score_t'(pilot_a.im) +
-        score_t'(pilot_b.re) * score_t'(pilot_b.re) +
-        score_t'(pilot_b.im) * score_t'(pilot_b.im);
+    assign power = magnitude[0] + magnitude[1];
     assign threshold = (power <<< 1) + power;
 
     // Dot product of a and b for q_X - q_Y = 0, 1, 2, 3
@@ -130,6 +161,20 @@ module cpr_slip
     for (genvar e = 0; e < Rotations; e++) begin : g_agree
       assign view[s].agree[e] = (relative[e] <<< 4) >= threshold;
     end
+
+    // Residual terms (vi - vr)^2 and (vr + vi)^2 of a0 and b0, from the magnitude and vr vi. A quarter
+    // turn swaps the two and a half turn keeps them, so the corrected vectors only pick one of four sums by
+    // the parities of the new quadrants, indexed {X odd, Y odd}. The den sum of a parity pair is the num sum
+    // of its complement.
+    for (genvar p = 0; p < 2; p++) begin : g_square
+      assign skew_square[p] = residual_t'(magnitude[p] - (re_im[p] <<< 1));
+      assign diagonal_square[p] = residual_t'(magnitude[p] + (re_im[p] <<< 1));
+    end
+
+    assign view[s].residual[0] = skew_square[0] + skew_square[1];
+    assign view[s].residual[1] = skew_square[0] + diagonal_square[1];
+    assign view[s].residual[2] = diagonal_square[0] + skew_square[1];
+    assign view[s].residual[3] = diagonal_square[0] + diagonal_square[1];
 
     // Quadrants of a, b and a + b under every rotation
     for (genvar q = 0; q < Rotations; q++) begin : g_rotation
@@ -150,13 +195,17 @@ module cpr_slip
     end
   end
 
+  // Restart clears the state ahead of the beat
+  assign state_start = restart_i ? '0 : state_q;
+
   // Judgement in lane order
   always_comb begin
     slip_state_t state;
-    state = state_q;
+    state = state_start;
     slot_slip = '0;
     slot_error_x = '0;
     slot_error_y = '0;
+    slot_judged = '0;
     for (int unsigned s = 0; s < Slots; s++) begin
       quadrant_t x_to_y;
       quadrant_t y_to_x;
@@ -174,6 +223,7 @@ module cpr_slip
       common = view[s].rotation_sum[x_to_y][state.x];
 
       if (valid_i && slot_i[s].valid) begin
+        slot_judged[s] = 1'b1;
         if (agree) begin
           slot_slip[s] = common != '0;
           slot_error_x[s] = own_x != common;
@@ -206,11 +256,31 @@ module cpr_slip
     state_d = state;
   end
 
+  // Counts and residual sums of the beat
+  always_comb begin
+    judged_pilots_d = '0;
+    slip_pilots_d   = '0;
+    pilot_errors_d  = '0;
+    residual_num_d  = '0;
+    residual_den_d  = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      logic [1:0] parity;
+      parity = {state_after[s].x[0], state_after[s].y[0]};
+      judged_pilots_d += 2'(slot_judged[s]);
+      slip_pilots_d += 2'(slot_slip[s]);
+      pilot_errors_d += 3'(slot_error_x[s]) + 3'(slot_error_y[s]);
+      if (slot_judged[s]) begin
+        residual_num_d += view[s].residual[parity];
+        residual_den_d += view[s].residual[~parity];
+      end
+    end
+  end
+
   // Quadrants in force per lane
   always_comb begin
     for (int unsigned k = 0; k < Lanes; k++) begin
-      quadrant_x_d[k] = state_q.x;
-      quadrant_y_d[k] = state_q.y;
+      quadrant_x_d[k] = state_start.x;
+      quadrant_y_d[k] = state_start.y;
       for (int unsigned s = 0; s < Slots; s++) begin
         if (slot_i[s].valid && (slot_i[s].lane <= lane_t'(k))) begin
           quadrant_x_d[k] = state_after[s].x;
@@ -224,7 +294,7 @@ module cpr_slip
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '0;
-    end else if (advance_i && valid_i) begin
+    end else if (advance_i && (valid_i || restart_i)) begin
       state_q <= state_d;
     end
   end
@@ -237,12 +307,22 @@ module cpr_slip
       slip_q <= 1'b0;
       pilot_error_x_q <= 1'b0;
       pilot_error_y_q <= 1'b0;
+      judged_pilots_q <= '0;
+      slip_pilots_q <= '0;
+      pilot_errors_q <= '0;
+      residual_num_q <= '0;
+      residual_den_q <= '0;
     end else if (advance_i) begin
       quadrant_x_q <= quadrant_x_d;
       quadrant_y_q <= quadrant_y_d;
       slip_q <= |slot_slip;
       pilot_error_x_q <= |slot_error_x;
       pilot_error_y_q <= |slot_error_y;
+      judged_pilots_q <= judged_pilots_d;
+      slip_pilots_q <= slip_pilots_d;
+      pilot_errors_q <= pilot_errors_d;
+      residual_num_q <= residual_num_d;
+      residual_den_q <= residual_den_d;
     end
   end
 
@@ -251,6 +331,11 @@ module cpr_slip
   assign slip_o = slip_q;
   assign pilot_error_x_o = pilot_error_x_q;
   assign pilot_error_y_o = pilot_error_y_q;
+  assign judged_pilots_o = judged_pilots_q;
+  assign slip_pilots_o = slip_pilots_q;
+  assign pilot_errors_o = pilot_errors_q;
+  assign residual_num_o = residual_num_q;
+  assign residual_den_o = residual_den_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -277,9 +362,16 @@ module cpr_slip
 
   a_quadrants_move_only_at_pilots :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance_i && !(valid_i && slot_i[0].valid) |=> $stable(
+      advance_i && !restart_i && !(valid_i && slot_i[0].valid) |=> $stable(
       state_q
   ));
+
+  a_restart_clears_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i && restart_i && !(valid_i && slot_i[0].valid) |=> state_q == '0);
+
+  a_counts_fit :
+  assert property (@(posedge clk_i) Slots <= 3);
 
   // At a lane that is not a pilot the quadrant equals that of the lane before
   for (genvar k = 1; k < Lanes; k++) begin : g_lane_assert

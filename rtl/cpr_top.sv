@@ -66,6 +66,8 @@ module cpr_top #(
   logic apply_done;
   logic sync;
   logic signal_present;
+  logic restart_request;
+  logic restart_tagged;
 
   info_t ingress_info;
   sample_beat_t ingress_x;
@@ -81,7 +83,6 @@ module cpr_top #(
   logic freq_update_valid;
   logic signed [UpdateWidth-1:0] freq_update;
   logic signed [DeltaWidth-1:0] freq_delta;
-  logic unused_freq_delta;
   logic freq_est_signal;
   logic unwrap_signal;
 
@@ -95,6 +96,21 @@ module cpr_top #(
   logic unwrap_slip;
   logic unwrap_pilot_error_x;
   logic unwrap_pilot_error_y;
+  logic [1:0] unwrap_slip_pilots;
+  logic [2:0] unwrap_pilot_errors;
+  logic [1:0] unwrap_judged_pilots;
+  logic [ResidualWidth-1:0] unwrap_residual_num;
+  logic [ResidualWidth-1:0] unwrap_residual_den;
+
+  logic monitor_clear;
+  logic [WindowWidth-1:0] mspe_window;
+  logic mspe_window_write;
+  logic monitor_beat;
+  logic [MonitorCountWidth-1:0] slip_count;
+  logic [MonitorCountWidth-1:0] pilot_error_count;
+  logic [MonitorCountWidth-1:0] mspe_pilots;
+  logic [MspeWidth-1:0] mspe_num;
+  logic [MspeWidth-1:0] mspe_den;
 
   symbol_pair_t delay_in;
   symbol_pair_t delay_unwrap;
@@ -134,7 +150,18 @@ module cpr_top #(
       .apply_tagged_i(apply_tagged),
       .apply_done_i(apply_done),
       .sync_i(sync),
-      .signal_i(signal_present)
+      .signal_i(signal_present),
+      .restart_request_o(restart_request),
+      .restart_tagged_i(restart_tagged),
+      .delta_i(freq_delta),
+      .monitor_clear_o(monitor_clear),
+      .mspe_window_o(mspe_window),
+      .mspe_window_write_o(mspe_window_write),
+      .slip_count_i(slip_count),
+      .pilot_error_count_i(pilot_error_count),
+      .mspe_num_i(mspe_num),
+      .mspe_den_i(mspe_den),
+      .mspe_pilots_i(mspe_pilots)
   );
 
   // Ingress and pilot demultiplexer
@@ -152,6 +179,8 @@ module cpr_top #(
       .settings_i(settings),
       .apply_request_i(apply_request),
       .apply_tagged_o(apply_tagged),
+      .restart_request_i(restart_request),
+      .restart_tagged_o(restart_tagged),
       .sync_o(sync),
       .info_o(ingress_info),
       .x_o(ingress_x),
@@ -177,9 +206,6 @@ module cpr_top #(
       .y_o(freq_y),
       .delta_o(freq_delta)
   );
-
-  // The offset in use has no readback register yet
-  assign unused_freq_delta = ^freq_delta;
 
   // Modulation removal
   cpr_modrem #(
@@ -282,7 +308,36 @@ module cpr_top #(
       .quadrant_y_o(unwrap_quadrant_y),
       .slip_o(unwrap_slip),
       .pilot_error_x_o(unwrap_pilot_error_x),
-      .pilot_error_y_o(unwrap_pilot_error_y)
+      .pilot_error_y_o(unwrap_pilot_error_y),
+      .slip_pilots_o(unwrap_slip_pilots),
+      .pilot_errors_o(unwrap_pilot_errors),
+      .judged_pilots_o(unwrap_judged_pilots),
+      .residual_num_o(unwrap_residual_num),
+      .residual_den_o(unwrap_residual_den)
+  );
+
+  // Slip, pilot-error and residual monitors, counting each beat as it moves on into the derotation
+  assign monitor_beat = advance[UnitDerot] && unwrap_info.valid;
+
+  cpr_monitors #(
+      .CFG(CFG)
+  ) u_monitors (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .clear_i(monitor_clear),
+      .window_restart_i(mspe_window_write),
+      .window_i(mspe_window),
+      .beat_i(monitor_beat),
+      .slip_pilots_i(unwrap_slip_pilots),
+      .pilot_errors_i(unwrap_pilot_errors),
+      .judged_pilots_i(unwrap_judged_pilots),
+      .residual_num_i(unwrap_residual_num),
+      .residual_den_i(unwrap_residual_den),
+      .slip_count_o(slip_count),
+      .pilot_error_count_o(pilot_error_count),
+      .mspe_pilots_o(mspe_pilots),
+      .mspe_num_o(mspe_num),
+      .mspe_den_o(mspe_den)
   );
 
   // Derotation, slicer and output

@@ -4,26 +4,32 @@
 // across the beat as a prefix sum modulo 4 seeded from the last lane of the previous beat, which gives the
 // phase estimate. The symbols at the pilot lanes are picked out at the input and carried alone. In stages 9
 // and 10 they are derotated exactly as the final derotation will do it, and the last stage judges them and
-// updates the slip quadrants. The pilots of a beat without signal are not judged.
+// updates the slip quadrants. The pilots of a beat without signal are not judged. A restart beat starts from
+// a zero previous angle, cycle count and slip state.
 module cpr_unwrap #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                                    advance_i,
-    input  info_t                                   info_i,
-    input  logic                                    signal_i,
-    input  cpr_pkg::cplx_estimate_t [CFG.lanes-1:0] estimate_i,
-    input  cpr_pkg::cplx_symbol_t   [CFG.lanes-1:0] x_i,
-    input  cpr_pkg::cplx_symbol_t   [CFG.lanes-1:0] y_i,
-    output info_t                                   info_o,
-    output cpr_pkg::theta_t         [CFG.lanes-1:0] theta_o,
-    output cpr_pkg::quadrant_t      [CFG.lanes-1:0] quadrant_x_o,
-    output cpr_pkg::quadrant_t      [CFG.lanes-1:0] quadrant_y_o,
-    output logic                                    slip_o,
-    output logic                                    pilot_error_x_o,
-    output logic                                    pilot_error_y_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 advance_i,
+    input  info_t                                                info_i,
+    input  logic                                                 signal_i,
+    input  cpr_pkg::cplx_estimate_t [             CFG.lanes-1:0] estimate_i,
+    input  cpr_pkg::cplx_symbol_t   [             CFG.lanes-1:0] x_i,
+    input  cpr_pkg::cplx_symbol_t   [             CFG.lanes-1:0] y_i,
+    output info_t                                                info_o,
+    output cpr_pkg::theta_t         [             CFG.lanes-1:0] theta_o,
+    output cpr_pkg::quadrant_t      [             CFG.lanes-1:0] quadrant_x_o,
+    output cpr_pkg::quadrant_t      [             CFG.lanes-1:0] quadrant_y_o,
+    output logic                                                 slip_o,
+    output logic                                                 pilot_error_x_o,
+    output logic                                                 pilot_error_y_o,
+    output logic                    [                       1:0] slip_pilots_o,
+    output logic                    [                       2:0] pilot_errors_o,
+    output logic                    [                       1:0] judged_pilots_o,
+    output logic                    [cpr_pkg::ResidualWidth-1:0] residual_num_o,
+    output logic                    [cpr_pkg::ResidualWidth-1:0] residual_den_o
 );
 
   import cpr_pkg::*;
@@ -98,6 +104,9 @@ module cpr_unwrap #(
   angle_t [Lanes-1:0] angle;
   angle_t angle_last_q;
   count_t count_last_q;
+  logic restart_angle;
+  angle_t angle_previous;
+  count_t count_previous;
   count_t [Lanes-1:0] increment;
   count_t [Lanes-1:0] crossings;
   count_t [Lanes-1:0] count;
@@ -173,11 +182,15 @@ module cpr_unwrap #(
   end
 
   // Stage 8: crossings of the negative real axis
+  assign restart_angle  = info_q[StageAngle-1].valid && info_q[StageAngle-1].restart;
+  assign angle_previous = restart_angle ? '0 : angle_last_q;
+  assign count_previous = restart_angle ? '0 : count_last_q;
+
   always_comb begin
     for (int unsigned k = 0; k < Lanes; k++) begin
       logic signed [DifferenceWidth-1:0] difference;
       if (k == 0) begin
-        difference = DifferenceWidth'(signed'(angle[k])) - DifferenceWidth'(signed'(angle_last_q));
+        difference = DifferenceWidth'(signed'(angle[k])) - DifferenceWidth'(signed'(angle_previous));
       end else begin
         difference = DifferenceWidth'(signed'(angle[k])) - DifferenceWidth'(signed'(angle[k-1]));
       end
@@ -213,7 +226,7 @@ module cpr_unwrap #(
       // verilator lint_off UNUSEDSIGNAL
       logic signed [ThetaWidth-1:0] angle_rounded;
       // verilator lint_on UNUSEDSIGNAL
-      count[k] = count_last_q + crossings[k];
+      count[k] = count_previous + crossings[k];
       angle_wide = ThetaWidth'(signed'(angle[k]));
       angle_rounded = angle_wide + (ThetaWidth'(1) << (RoundShift - 1));
       theta_d[k] = {angle_wide[ThetaWidth-1-:CountWidth] + count[k], angle[k][AngleWidth-1:0]};
@@ -301,6 +314,7 @@ module cpr_unwrap #(
       .rst_ni(rst_ni),
       .advance_i(advance_i),
       .valid_i(judge),
+      .restart_i(info_q[StagePilot-1].valid && info_q[StagePilot-1].restart),
       .slot_i(info_q[StagePilot-1].slot),
       .pilot_x_i(pilot_x_q),
       .pilot_y_i(pilot_y_q),
@@ -308,7 +322,12 @@ module cpr_unwrap #(
       .quadrant_y_o(quadrant_y_o),
       .slip_o(slip_o),
       .pilot_error_x_o(pilot_error_x_o),
-      .pilot_error_y_o(pilot_error_y_o)
+      .pilot_error_y_o(pilot_error_y_o),
+      .judged_pilots_o(judged_pilots_o),
+      .slip_pilots_o(slip_pilots_o),
+      .pilot_errors_o(pilot_errors_o),
+      .residual_num_o(residual_num_o),
+      .residual_den_o(residual_den_o)
   );
 
   // Assertions

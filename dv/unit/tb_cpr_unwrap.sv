@@ -31,10 +31,19 @@ module tb_cpr_unwrap;
   } item_t;
 
   typedef struct packed {
+    logic [1:0] judged_pilots;
+    logic [1:0] slip_pilots;
+    logic [2:0] pilot_errors;
+    logic [ResidualWidth-1:0] residual_num;
+    logic [ResidualWidth-1:0] residual_den;
+  } monitor_t;
+
+  typedef struct packed {
     theta_beat_t theta;
     quadrant_beat_t quadrant_x;
     quadrant_beat_t quadrant_y;
     logic [2:0] flags;
+    monitor_t monitor;
   } result_t;
 
   logic clk = 1'b0;
@@ -52,6 +61,7 @@ module tb_cpr_unwrap;
   logic slip_out;
   logic pilot_error_x_out;
   logic pilot_error_y_out;
+  monitor_t monitor_out;
 
   item_t stimulus[MaxItems];
   result_t expected[MaxItems];
@@ -78,7 +88,12 @@ module tb_cpr_unwrap;
       .quadrant_y_o(quadrant_y_out),
       .slip_o(slip_out),
       .pilot_error_x_o(pilot_error_x_out),
-      .pilot_error_y_o(pilot_error_y_out)
+      .pilot_error_y_o(pilot_error_y_out),
+      .slip_pilots_o(monitor_out.slip_pilots),
+      .pilot_errors_o(monitor_out.pilot_errors),
+      .judged_pilots_o(monitor_out.judged_pilots),
+      .residual_num_o(monitor_out.residual_num),
+      .residual_den_o(monitor_out.residual_den)
   );
 
   // Vector files
@@ -94,6 +109,11 @@ module tb_cpr_unwrap;
     logic [$bits(quadrant_beat_t)-1:0] quadrant_x;
     logic [$bits(quadrant_beat_t)-1:0] quadrant_y;
     logic [2:0] flags;
+    logic [1:0] judged_pilots;
+    logic [1:0] slip_pilots;
+    logic [2:0] pilot_errors;
+    logic [ResidualWidth-1:0] residual_num;
+    logic [ResidualWidth-1:0] residual_den;
     fd = $fopen({directory, "/stimulus.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/stimulus.hex", directory);
     stimulus_count = 0;
@@ -117,10 +137,34 @@ module tb_cpr_unwrap;
     while (!$feof(
         fd
     )) begin
-      fields = $fscanf(fd, "%h %h %h %h\n", theta, quadrant_x, quadrant_y, flags);
-      if (fields == 4) begin
+      fields = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h\n",
+          theta,
+          quadrant_x,
+          quadrant_y,
+          flags,
+          judged_pilots,
+          slip_pilots,
+          pilot_errors,
+          residual_num,
+          residual_den
+      );
+      if (fields == 9) begin
         if (expected_count == MaxItems) $fatal(1, "too many expected lines");
-        expected[expected_count++] = {theta, quadrant_x, quadrant_y, flags};
+        expected[
+        expected_count++
+        ] = {
+          theta,
+          quadrant_x,
+          quadrant_y,
+          flags,
+          judged_pilots,
+          slip_pilots,
+          pilot_errors,
+          residual_num,
+          residual_den
+        };
       end else if (fields > 0 || !$feof(fd)) begin
         $fatal(1, "unparsed expected line %0d", expected_count + 1);
       end
@@ -169,6 +213,17 @@ module tb_cpr_unwrap;
                  slip_out, pilot_error_y_out, pilot_error_x_out}, want.flags);
       end
     end
+    if (monitor_out !== want.monitor) begin
+      errors++;
+      if (errors < 20) begin
+        $display(
+            "beat %0d: judged %0d, slip pilots %0d, pilot errors %0d, residual %0d / %0d, expected %0d, %0d, %0d, %0d / %0d",
+            beat, monitor_out.judged_pilots, monitor_out.slip_pilots, monitor_out.pilot_errors,
+            monitor_out.residual_num, monitor_out.residual_den, want.monitor.judged_pilots,
+            want.monitor.slip_pilots, want.monitor.pilot_errors, want.monitor.residual_num,
+            want.monitor.residual_den);
+      end
+    end
   endtask
 
   initial begin
@@ -181,7 +236,7 @@ module tb_cpr_unwrap;
     int next_item;
     int last_checked;
     item_t item;
-    logic [$bits(info_t)+$bits(theta_beat_t)+2*$bits(quadrant_beat_t)+2:0] held;
+    logic [$bits(info_t)+$bits(theta_beat_t)+2*$bits(quadrant_beat_t)+$bits(monitor_t)+2:0] held;
 
     if (!$value$plusargs("vectors=%s", directory)) $fatal(1, "+vectors=DIR is required");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -208,7 +263,7 @@ module tb_cpr_unwrap;
       if (cycles > 1) begin
         if (!advance) begin
           if ({info_out, theta_out, quadrant_x_out, quadrant_y_out, slip_out, pilot_error_y_out,
-               pilot_error_x_out} !== held) begin
+               pilot_error_x_out, monitor_out} !== held) begin
             errors++;
             $display("outputs moved in a stalled cycle");
           end
@@ -260,7 +315,8 @@ module tb_cpr_unwrap;
         quadrant_y_out,
         slip_out,
         pilot_error_y_out,
-        pilot_error_x_out
+        pilot_error_x_out,
+        monitor_out
       };
 
     end

@@ -89,6 +89,13 @@ class UnwrapModel:
         self.pending_x = self.pending_y = 0
         self.stats = {}
 
+    def restart(self):
+        """Previous angle, cycle count, quadrants and pending differences cleared ahead of the beat."""
+        self.phi_last = 0
+        self.count = 0
+        self.qx = self.qy = 0
+        self.pending_x = self.pending_y = 0
+
     def note(self, key):
         self.stats[key] = self.stats.get(key, 0) + 1
 
@@ -121,6 +128,8 @@ class UnwrapModel:
     def beat(self, estimates, xs, ys, slots, signal=1):
         theta = self.unwrap(estimates)
         slip = error_x = error_y = False
+        judged = slip_pilots = pilot_errors = 0
+        residual_num = residual_den = 0
         quad_x = [self.qx] * self.lanes
         quad_y = [self.qy] * self.lanes
         if not signal:
@@ -141,25 +150,33 @@ class UnwrapModel:
                 self.note("agreement at threshold %d" % score)
             rx, ry = quadrant(a), quadrant(b)
             rs = quadrant((a[0] + b[0], a[1] + b[1]))
+            judged += 1
+            corrected = False
+            corrected_a, corrected_b = a, b
             if agree:
                 self.note("agree")
+                corrected_a, corrected_b = rotate(a, rs), rotate(b, rs)
                 if rs != 0:
                     self.qx = (self.qx + rs) % 4
                     self.qy = (self.qy + rs) % 4
-                    slip = True
+                    slip = corrected = True
                     self.note("common correction %d" % rs)
                 if rx != rs:
                     error_x = True
+                    pilot_errors += 1
                 if ry != rs:
                     error_y = True
+                    pilot_errors += 1
                 self.pending_x = self.pending_y = 0
             else:
                 self.note("disagree")
                 if rx != 0:
                     error_x = True
+                    pilot_errors += 1
                     if rx == self.pending_x:
+                        corrected_a = rotate(a, rx)
                         self.qx = (self.qx + rx) % 4
-                        slip = True
+                        slip = corrected = True
                         self.pending_x = 0
                         self.note("X correction %d" % rx)
                     else:
@@ -168,21 +185,34 @@ class UnwrapModel:
                     self.pending_x = 0
                 if ry != 0:
                     error_y = True
+                    pilot_errors += 1
                     if ry == self.pending_y:
+                        corrected_b = rotate(b, ry)
                         self.qy = (self.qy + ry) % 4
-                        slip = True
+                        if corrected:
+                            self.note("X and Y corrected at one pilot")
+                        slip = corrected = True
                         self.pending_y = 0
                         self.note("Y correction %d" % ry)
                     else:
                         self.pending_y = ry
                 else:
                     self.pending_y = 0
+            if corrected:
+                slip_pilots += 1
+            for v in (corrected_a, corrected_b):
+                residual_num += (v[1] - v[0]) ** 2
+                residual_den += (v[0] + v[1]) ** 2
             for k in range(lane, self.lanes):
                 quad_x[k] = self.qx
                 quad_y[k] = self.qy
         if len(slots) > 1 and slip:
             self.note("slip in a beat of %d pilots" % len(slots))
-        return theta, quad_x, quad_y, slip, error_x, error_y
+        self.note("judged %d" % judged)
+        self.note("slip pilots %d" % slip_pilots)
+        self.note("pilot errors %d" % pilot_errors)
+        monitors = (judged, slip_pilots, pilot_errors, residual_num, residual_den)
+        return theta, quad_x, quad_y, slip, error_x, error_y, monitors
 
 
 def pack(values, width):
@@ -197,7 +227,7 @@ def pack_complex(values, width):
                 2 * width)
 
 
-def pack_info(lanes, valid, slots, rng, garbage=False):
+def pack_info(lanes, valid, slots, rng, garbage=False, restart=0):
     n_slots = pilot_slots(lanes)
     words = []
     for s in range(n_slots):
@@ -213,7 +243,10 @@ def pack_info(lanes, valid, slots, rng, garbage=False):
     for lane, _, _ in slots:
         mask |= 1 << lane
     frame_start = rng.getrandbits(lanes)
-    head = (valid << 10) | rng.getrandbits(10)
+    # valid, then ten bits the unit only carries, then restart
+    if garbage:
+        restart = rng.getrandbits(1)
+    head = (valid << 11) | (rng.getrandbits(10) << 1) | restart
     return (((head << lanes | frame_start) << lanes | mask) << (11 * n_slots)) | slot_word
 
 
@@ -259,12 +292,12 @@ class Stimulus:
                     return symbol
         return None
 
-    def place_threshold_pilot(self, est, xs, ys, slots):
+    def place_threshold_pilot(self, est, xs, ys, slots, zero=False):
         """Put a pilot pair on the agreement threshold into the first slot."""
         theta = self.model.phase(est)
         lane, vx, vy = slots[0]
         for _ in range(200):
-            a, b = self.rng.choice(self.boundary)
+            a, b = self.boundary[0] if zero else self.rng.choice(self.boundary)
             if self.rng.random() < 0.5:
                 a, b = b, a
             turn = self.rng.randrange(4)
@@ -309,6 +342,23 @@ class Stimulus:
                                est=est, xs=xs, ys=ys, slots=slots, signal=self.rng.randint(0, 1),
                                expected=None))
 
+    def note_restart(self, slots, signal, expected):
+        model = self.model
+        model.note("restart")
+        if slots and signal:
+            model.note("restart with pilots")
+        if not signal:
+            model.note("restart without signal")
+        if self.items and not self.items[-1]["valid"]:
+            model.note("restart after a bubble")
+        if self.items and self.items[-1]["valid"] and self.items[-1]["info"] >> self.info_restart_bit() & 1:
+            model.note("restart twice in a row")
+        if expected[3]:
+            model.note("restart with a correction")
+
+    def info_restart_bit(self):
+        return 2 * self.lanes + 11 * pilot_slots(self.lanes)
+
     def pilot_lanes(self):
         lanes = []
         for k in range(self.lanes):
@@ -318,16 +368,22 @@ class Stimulus:
 
     def beat(self, slope, noise=2.0, magnitude=None, zero_lanes=(), forced_slots=None,
              common_at=None, pilot_noise=8.0, random_phase=False, full_range=False, threshold=False,
-             signal=1):
+             signal=1, restart=0):
         """One accepted beat. The estimate follows four times the carrier."""
         lanes = self.lanes
+        phi_before = self.model.phi_last
+        if restart:
+            self.model.restart()
         est, xs, ys = [], [], []
         carriers = []
+        steps = dict([common_at] if isinstance(common_at, tuple) else common_at or [])
+        lane_rotation = []
         for k in range(lanes):
-            if common_at is not None and k == common_at[0]:
+            if k in steps:
                 # A cycle slip of the estimator looks like a quarter-turn step of the symbols
-                self.rot_x = (self.rot_x + common_at[1]) % 4
-                self.rot_y = (self.rot_y + common_at[1]) % 4
+                self.rot_x = (self.rot_x + steps[k]) % 4
+                self.rot_y = (self.rot_y + steps[k]) % 4
+            lane_rotation.append((self.rot_x, self.rot_y))
             self.carrier += slope + self.rng.gauss(0, noise * 1e-4)
             carriers.append(self.carrier)
             if k in zero_lanes:
@@ -346,19 +402,19 @@ class Stimulus:
         slots = []
         for lane in slot_lanes:
             vx, vy = self.rng.randrange(4), self.rng.randrange(4)
-            rot_x = self.rot_x
-            rot_y = self.rot_y
-            if common_at is not None and lane < common_at[0]:
-                rot_x = (rot_x - common_at[1]) % 4
-                rot_y = (rot_y - common_at[1]) % 4
+            rot_x, rot_y = lane_rotation[lane]
             xs[lane] = self.symbol_at(carriers[lane], vx, rot_x, pilot_noise)
             ys[lane] = self.symbol_at(carriers[lane], vy, rot_y, pilot_noise)
             slots.append((lane, vx, vy))
         if threshold and slots:
-            self.place_threshold_pilot(est, xs, ys, slots)
+            self.place_threshold_pilot(est, xs, ys, slots, zero=threshold == "zero")
         self.symbol += lanes
         expected = self.model.beat(est, xs, ys, slots, signal)
-        self.items.append(dict(valid=1, info=pack_info(lanes, 1, slots, self.rng),
+        if restart:
+            self.note_restart(slots, signal, expected)
+            if abs(cordic(*est[0]) - phi_before) > 2048:
+                self.model.note("restart hides a crossing at lane 0")
+        self.items.append(dict(valid=1, info=pack_info(lanes, 1, slots, self.rng, restart=restart),
                                est=est, xs=xs, ys=ys, slots=slots, signal=signal, expected=expected))
 
 
@@ -426,8 +482,8 @@ def build(lanes, seed):
         st.beat(slope=0.0002, forced_slots=many, common_at=(many[-1], 1))
 
     # Pilots next to the agreement threshold, and zero pilots on it
-    for _ in range(60):
-        st.beat(slope=0.0002, forced_slots=[rng.randrange(lanes)], threshold=True)
+    for n in range(60):
+        st.beat(slope=0.0002, forced_slots=[rng.randrange(lanes)], threshold="zero" if n < 3 else True)
 
     # Noisy pilots, so that errors and disagreements of every kind appear
     for _ in range(60 * per_beat):
@@ -453,6 +509,60 @@ def build(lanes, seed):
         for signal in (1, 0, 0, 1):
             st.beat(slope=0.0002, forced_slots=[rng.randrange(lanes)], signal=signal)
             st.bubble()
+
+    # A common step ahead of every pilot of a beat, so that each of them corrects
+    for step in (1, 3, 2):
+        st.beat(slope=0.0002, forced_slots=many, common_at=[(lane, step) for lane in many])
+        st.bubble()
+
+    # Polarizations half a turn apart and turned by half a turn at every later pilot, so that every pilot
+    # disagrees, differs from the pending difference and has both pilot errors
+    if lanes == 48:
+        for _ in range(2):
+            st.beat(slope=0.0002, forced_slots=many)
+            st.beat(slope=0.0002, forced_slots=many)
+            st.rot_x = (st.rot_x + 1) % 4
+            st.rot_y = (st.rot_y + 3) % 4
+            st.beat(slope=0.0002, forced_slots=many, common_at=[(lane, 2) for lane in many[1:]])
+
+    # Full pilot slots with heavy noise, for every count of pilot errors
+    for _ in range(150):
+        st.beat(slope=0.0002, forced_slots=many, pilot_noise=rng.choice([60.0, 150.0, 250.0]))
+
+    # Restarts with pilots in the beat, after bubbles, without signal, twice in a row, and between a pending
+    # difference and the pilot that would have confirmed it
+    for step in range(24):
+        for _ in range(rng.randrange(3)):
+            st.bubble()
+        if step % 6 == 5:
+            # The restart beat starts just past the negative real axis, which would count a crossing against
+            # the previous angle but not against zero
+            slope = 0.001 if step % 12 == 5 else -0.001
+            st.carrier = (math.copysign(0.5, slope) - 4 * slope * (lanes + 0.5)) / 4
+            st.beat(slope=slope, noise=0.05)
+            st.beat(slope=slope, noise=0.05, restart=1)
+            continue
+        kind = step % 4
+        lane = rng.randrange(lanes)
+        if kind == 0:
+            st.beat(slope=0.0004, forced_slots=many, restart=1)
+        elif kind == 1:
+            st.beat(slope=0.0004, forced_slots=[lane], restart=1, signal=0)
+        elif kind == 2:
+            st.beat(slope=0.0004, restart=1)
+            st.beat(slope=0.0004, forced_slots=[lane], restart=1)
+        else:
+            if step % 8 == 3:
+                st.rot_x = (st.rot_x + 1 + step % 3) % 4
+            else:
+                st.rot_y = (st.rot_y + 1 + step % 3) % 4
+            st.beat(slope=0.0004, forced_slots=[lane])
+            st.beat(slope=0.0004, forced_slots=[], restart=1)
+            st.beat(slope=0.0004, forced_slots=[lane])
+        for _ in range(3 * per_beat):
+            st.beat(slope=0.0004)
+            if rng.random() < 0.2:
+                st.bubble()
     return st.items, st.model.stats
 
 
@@ -467,9 +577,11 @@ def write(items, out_dir):
                                              pack_complex(item["ys"], SYMBOL_WIDTH)))
             if not item["valid"]:
                 continue
-            theta, qx, qy, slip, ex, ey = item["expected"]
+            theta, qx, qy, slip, ex, ey, monitors = item["expected"]
             flags = (int(slip) << 2) | (int(ey) << 1) | int(ex)
-            exp.write("%x %x %x %x\n" % (pack(theta, 14), pack(qx, 2), pack(qy, 2), flags))
+            judged, slip_pilots, pilot_errors, num, den = monitors
+            exp.write("%x %x %x %x %x %x %x %x %x\n" % (pack(theta, 14), pack(qx, 2), pack(qy, 2), flags,
+                                                        judged, slip_pilots, pilot_errors, num, den))
             beats += 1
     return beats
 
@@ -491,7 +603,14 @@ def main():
               "X correction 1", "X correction 2", "X correction 3",
               "Y correction 1", "Y correction 2", "Y correction 3",
               "agreement at threshold -1", "agreement at threshold 0", "agreement at threshold 1",
-              "pilots without signal", "pending kept without signal"]
+              "pilots without signal", "pending kept without signal",
+              "judged 0", "judged 1", "judged 2", "slip pilots 0", "slip pilots 1", "slip pilots 2",
+              "pilot errors 0", "pilot errors 1", "pilot errors 2", "pilot errors 3", "pilot errors 4",
+              "X and Y corrected at one pilot",
+              "restart", "restart with pilots", "restart without signal", "restart after a bubble",
+              "restart twice in a row", "restart with a correction", "restart hides a crossing at lane 0"]
+    if args.lanes == 48:
+        needed += ["judged 3", "slip pilots 3", "pilot errors 5", "pilot errors 6"]
     missing = [key for key in needed if not stats.get(key)]
     if missing:
         print("stimulus misses: " + ", ".join(missing))
