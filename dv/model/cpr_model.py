@@ -24,6 +24,13 @@ ADDR_RING_INNER = 0x020
 ADDR_RING_OUTER = 0x024
 ADDR_QAM = 0x028
 ADDR_SIGNAL = 0x02C
+ADDR_MSPE_WINDOW = 0x030
+ADDR_SLIP_COUNT = 0x040
+ADDR_PILOT_ERRORS = 0x044
+ADDR_MSPE_NUM = 0x048
+ADDR_MSPE_DEN = 0x04C
+ADDR_MSPE_PILOTS = 0x050
+ADDR_DELTA_NOW = 0x054
 ADDR_BETA = 0x100
 ADDR_PILOT = 0x200
 
@@ -41,6 +48,30 @@ RING_INNER_RESET = 5400
 RING_OUTER_RESET = 12600
 QAM_RESET = (30 << 8) | 6
 SIGNAL_RESET = 16
+WINDOW_MASK = 0xF
+WINDOW_RESET = 8
+
+CTRL_APPLY = 1
+CTRL_CANCEL = 2
+CTRL_RESTART = 4
+CTRL_CLEAR = 8
+STATUS_SYNC = 1
+STATUS_RESTART_PENDING = 0x10
+
+COUNT_MAX = 0xFFFF  # saturating slip and pilot-error counters
+MSPE_MASK = 0xFFFF_FFFF
+MONITORS = (ADDR_SLIP_COUNT, ADDR_PILOT_ERRORS, ADDR_MSPE_NUM, ADDR_MSPE_DEN, ADDR_MSPE_PILOTS)
+WINDOW_MONITORS = (ADDR_MSPE_NUM, ADDR_MSPE_DEN, ADDR_MSPE_PILOTS)
+# A monitor access is predictable once every accepted beat has left the unwrap unit. With an always-ready
+# sink nothing stalls, so that holds MONITOR_SETTLE cycles after the last accepted beat. Accesses of one idle
+# period take at least APB_CYCLES each, so access j of the period (from 0) is late enough when
+# APB_CYCLES * j >= MONITOR_SETTLE.
+MONITOR_SETTLE = LATENCY + 4
+APB_CYCLES = 2
+SETTLED_ACCESS = -(-MONITOR_SETTLE // APB_CYCLES)
+UNCOUNTED_MAX = LATENCY + 2  # beats that may not have been counted yet when nothing is known of the timing
+# DELTA_NOW follows the last accepted beat once it has entered the frequency unit
+DELTA_NOW_ACCESS = 3
 
 K_DELAY = 18  # beats between a frequency-loop update and the beat before the one it reaches
 SIGNAL_WINDOW = 20  # beats over which STATUS.SIGNAL is taken as unpredictable after a change
@@ -171,6 +202,7 @@ class BeatRecord:
     symbol: Settings = None  # symbol settings of lanes below symbol_lane
     symbol_new: Settings = None  # symbol settings from symbol_lane on, the whole applied set
     symbol_lane: int = LANES
+    restart: bool = False  # first beat processed from the cleared estimator state
 
 
 class UncertainOutcome(Exception):
@@ -196,15 +228,28 @@ class _Apply:
 class Engine:
     """Control path: registers, APPLY, near tags, pilot counter. Collects beat records for the datapath."""
 
-    def __init__(self):
+    def __init__(self, sink_always=True):
         self.records = []
         self.segment = -1
+        # with any other sink the pipeline may stall, so monitor reads are checked only where every
+        # possible count of uncounted beats gives the same bits
+        self.sink_always = sink_always
         self.reset()
 
     def reset(self):
         self.segment += 1
         self.segment_first = len(self.records)
         self._signal_cache = None
+        self._front_cache = None
+        self._stats_cache = None
+        self.mspe_window = WINDOW_RESET
+        self.restart_pending = False
+        self.frame_seen = False
+        self.access_index = 0
+        self.last_restart = False
+        self.monitor_events = []  # (beats of the segment counted, 'clear' or 'window')
+        self.counters_unknown = False
+        self.window_unknown = False
         self.shadow_mode = 0
         self.shadow_est = EST_RESET
         self.shadow_delta = 0
@@ -267,7 +312,8 @@ class Engine:
     @staticmethod
     def _register(addr):
         offset = addr & 0xFFC
-        if offset in (ADDR_ID, ADDR_CTRL, ADDR_STATUS) or offset in Engine._SHADOW:
+        if offset in (ADDR_ID, ADDR_CTRL, ADDR_STATUS, ADDR_MSPE_WINDOW, ADDR_DELTA_NOW) or offset in MONITORS \
+                or offset in Engine._SHADOW:
             return offset, None
         if ADDR_BETA <= offset < ADDR_BETA + 4 * BETA_DEPTH:
             return ADDR_BETA, (offset - ADDR_BETA) >> 2
@@ -276,15 +322,25 @@ class Engine:
         return None, None
 
     def write(self, addr, data, strb=0xF):
+        settled = self.monitors_settled()
+        self.access_index += 1
         reg, index = self._register(addr)
         if reg is None:
             return 1
-        if reg in (ADDR_ID, ADDR_STATUS):
+        if reg in (ADDR_ID, ADDR_STATUS, ADDR_DELTA_NOW) or reg in MONITORS:
+            return 0
+        if reg == ADDR_MSPE_WINDOW:
+            self._write_window(data, strb, settled)
             return 0
         state = self._pending_state()
         if reg == ADDR_CTRL:
             if not strb & 1:
                 return 0
+            # RESTART and CLEAR act alongside APPLY or CANCEL as if written alone
+            if data & CTRL_RESTART:
+                self.restart_pending = True
+            if data & CTRL_CLEAR:
+                self._monitor_event("clear", settled)
             if data & 2:
                 if state == "unknown":
                     raise UncertainOutcome("CANCEL while the apply may be finishing")
@@ -321,6 +377,9 @@ class Engine:
         return 0
 
     def read(self, addr):
+        first_access = self.access_index == 0
+        settled = self.monitors_settled()
+        self.access_index += 1
         reg, index = self._register(addr)
         if reg is None:
             return ApbResult(0, 0, 1)
@@ -328,10 +387,25 @@ class Engine:
             return ApbResult(ID_VALUE)
         if reg == ADDR_CTRL:
             return ApbResult(0)
+        if reg == ADDR_MSPE_WINDOW:
+            return ApbResult(self.mspe_window)
+        if reg in MONITORS:
+            return self._read_monitor(reg, settled)
+        if reg == ADDR_DELTA_NOW:
+            return self._read_delta_now()
         if reg == ADDR_STATUS:
             state = self._pending_state()
             value = int(self.sync)
             mask = 0xFFFF_FFFF
+            # SYNC is specified both as "a frame start seen since reset" and as the synchronized state a
+            # RESTART leaves, so it is checked only where the two agree
+            if self.sync != self.frame_seen:
+                mask &= ~STATUS_SYNC
+            if self.restart_pending:
+                value |= STATUS_RESTART_PENDING
+            elif self.last_restart and first_access:
+                # the tagging beat was accepted just before this access
+                mask &= ~STATUS_RESTART_PENDING
             if state == "pending":
                 value |= 2 | (4 if self.pending.tagged else 0)
             elif state == "unknown":
@@ -348,19 +422,131 @@ class Engine:
             return ApbResult(self.shadow_beta[index])
         return ApbResult(self.shadow_pilot[index])
 
+    def peek(self, addr):
+        """Register value as a read would give it now, without counting as an access."""
+        index = self.access_index
+        result = self.read(addr)
+        self.access_index = index
+        return result
+
     def pending_certain(self):
         return self._pending_state() != "unknown"
 
+    # Monitors
+
+    def segment_beats(self):
+        return len(self.records) - self.segment_first
+
+    def monitors_settled(self):
+        """True when every beat accepted so far has been counted by the time the next access completes."""
+        if self.segment_beats() == 0:
+            return True
+        return self.sink_always and self.access_index >= SETTLED_ACCESS
+
+    def _front(self):
+        count = self.segment_beats()
+        if self._front_cache is None or self._front_cache[0] != count:
+            if count == 0:
+                front = {"signal": np.zeros(0, dtype=bool), "delta": np.zeros(0, dtype=np.int64)}
+            else:
+                front = front_end_bittrue(_Arrays(self.records[self.segment_first:]))
+            self._front_cache = (count, front)
+        return self._front_cache[1]
+
+    def _stats(self):
+        count = self.segment_beats()
+        if self._stats_cache is None or self._stats_cache[0] != count:
+            stats = None
+            if count:
+                stats = run_bittrue(self.records[self.segment_first:])["monitor"]
+            self._stats_cache = (count, stats)
+        return self._stats_cache[1]
+
+    def _monitor_event(self, kind, settled, value=None):
+        if not settled:
+            # the event splits the beats in flight at a point the model does not know
+            if kind == "clear":
+                self.counters_unknown = True
+            self.window_unknown = True
+            if kind == "window":
+                self.monitor_events.append((self.segment_beats(), "window_only", value))
+            return
+        self.monitor_events.append((self.segment_beats(), kind, value))
+        if kind == "clear":
+            self.counters_unknown = False
+            self.window_unknown = False
+
+    def _write_window(self, data, strb, settled):
+        if strb & 1:
+            self.mspe_window = data & WINDOW_MASK
+            self._monitor_event("window", settled, self.mspe_window)
+        elif not settled or self.monitor_values(self.segment_beats())["window_count"]:
+            # whether a write without the low strobe restarts the window is not specified, so the window in
+            # progress is taken as unknown unless it is empty
+            self.window_unknown = True
+
+    def monitor_values(self, counted):
+        """Monitor registers after the first `counted` beats of the segment, with the events so far.
+
+        An event recorded after n beats acts before beat n is counted. A "window_only" event changes W
+        without a known restart point (its window sums are marked unknown elsewhere).
+        """
+        stats = self._stats()
+        slips = errors = num = den = pilots = 0
+        w_num = w_den = w_count = 0
+        window = WINDOW_RESET
+        by_beat = {}
+        for n, kind, value in self.monitor_events:
+            by_beat.setdefault(n, []).append((kind, value))
+        for m in range(counted + 1):
+            for kind, value in by_beat.get(m, ()):
+                if kind == "clear":
+                    slips = errors = num = den = pilots = 0
+                if kind != "window_only":
+                    w_num = w_den = w_count = 0
+                if value is not None:
+                    window = value
+            if m == counted:
+                break
+            slips = min(slips + int(stats["corrected"][m]), COUNT_MAX)
+            errors = min(errors + int(stats["errors"][m]), COUNT_MAX)
+            w_num += int(stats["num"][m])
+            w_den += int(stats["den"][m])
+            w_count += int(stats["judged"][m])
+            if w_count >= 1 << window:
+                num, den, pilots = w_num & MSPE_MASK, w_den & MSPE_MASK, w_count
+                w_num = w_den = w_count = 0
+        return {ADDR_SLIP_COUNT: slips, ADDR_PILOT_ERRORS: errors, ADDR_MSPE_NUM: num, ADDR_MSPE_DEN: den,
+                ADDR_MSPE_PILOTS: pilots, "window_count": w_count}
+
+    def _read_monitor(self, reg, settled):
+        unknown = self.counters_unknown if reg in (ADDR_SLIP_COUNT, ADDR_PILOT_ERRORS) else self.window_unknown
+        if unknown:
+            return ApbResult(0, 0)
+        total = self.segment_beats()
+        if settled:
+            return ApbResult(self.monitor_values(total)[reg])
+        # every beat before the last event was counted before that event was accepted
+        low = max(total - UNCOUNTED_MAX, 0, *(n for n, kind, _ in self.monitor_events if kind != "window_only"))
+        values = [self.monitor_values(n)[reg] for n in range(low, total + 1)]
+        mask = MSPE_MASK
+        for v in values[1:]:
+            mask &= ~(v ^ values[0])
+        return ApbResult(values[-1], mask)
+
+    def _read_delta_now(self):
+        delta = self._front()["delta"]
+        if len(delta) == 0:
+            return ApbResult(0)
+        last = int(delta[-1]) & DELTA_MASK
+        if self.sink_always and self.access_index > DELTA_NOW_ACCESS:
+            return ApbResult(last)
+        before = int(delta[-2]) & DELTA_MASK if len(delta) > 1 else 0
+        return ApbResult(last, ~(last ^ before) & MSPE_MASK)
+
     def signal_flags(self):
         """Signal flag of every beat accepted since the last reset."""
-        count = len(self.records) - self.segment_first
-        if self._signal_cache is None or len(self._signal_cache) != count:
-            if count == 0:
-                self._signal_cache = np.zeros(0, dtype=bool)
-            else:
-                arr = _Arrays(self.records[self.segment_first:])
-                self._signal_cache = front_end_bittrue(arr)["signal"]
-        return self._signal_cache
+        return self._front()["signal"]
 
     def signal_status(self):
         """STATUS.SIGNAL as a read would see it: True or False, or None when it may still be changing.
@@ -382,6 +568,14 @@ class Engine:
         near = (idle <= GAP_SLACK) and not self.first
         self.first = False
         fs_lane = (frame_start & -frame_start).bit_length() - 1 if frame_start else None
+        self.access_index = 0
+
+        # a pending RESTART tags this beat, which then starts unsynchronized
+        restart = self.restart_pending
+        self.restart_pending = False
+        self.last_restart = restart
+        if restart:
+            self.sync = False
 
         old_symbol = self.active
         new_symbol = self.active
@@ -434,6 +628,7 @@ class Engine:
                     entry = settings_at(lane).pilot[(pos // spacing) % PILOT_DEPTH]
                     pilots.append((lane, entry & 3, (entry >> 2) & 3))
         if fs_lane is not None:
+            self.frame_seen = True
             symbol = settings_at(fs_lane)
             spacing = symbol.spacing
             for lane in range(fs_lane, LANES, spacing):
@@ -456,6 +651,7 @@ class Engine:
             symbol=old_symbol,
             symbol_new=new_symbol,
             symbol_lane=LANES if sym_switch_lane is None else sym_switch_lane,
+            restart=restart,
         ))
         return len(self.records) - 1
 
@@ -479,9 +675,12 @@ class _Arrays:
         seg_start = np.ones(self.n, dtype=bool)
         seg_start[1:] = self.segment[1:] != self.segment[:-1]
         self.seg_start = seg_start
+        # estimator state restarts at a reset and at a RESTART-tagged beat
+        self.restart = np.array([r.restart for r in records], dtype=bool)
+        self.est_start = seg_start | self.restart
         look = np.zeros(self.n, dtype=bool)
         if self.n > 1:
-            look[:-1] = (self.near[1:] & ~self.est_switch[1:] & ~seg_start[1:])
+            look[:-1] = (self.near[1:] & ~self.est_switch[1:] & ~self.est_start[1:])
         self.look_ahead = look
         self.lane = np.arange(LANES)
 
@@ -519,11 +718,10 @@ class _Arrays:
         return d
 
     def cycle_count(self, inc):
-        """Prefix sum of the crossing increments per reset segment."""
+        """Prefix sum of the crossing increments from each reset or restart."""
         flat = inc.reshape(-1)
         total = np.cumsum(flat)
-        seg = np.repeat(self.segment, LANES)
-        starts = np.flatnonzero(np.r_[True, seg[1:] != seg[:-1]])
+        starts = np.flatnonzero(self.est_start) * LANES
         base = np.zeros(len(flat), dtype=np.int64)
         for i, s in enumerate(starts):
             end = starts[i + 1] if i + 1 < len(starts) else len(flat)
@@ -531,11 +729,11 @@ class _Arrays:
         return (total - base).reshape(inc.shape)
 
     def previous_lane(self, values):
-        """Value of the previous symbol, with 0 at the start of each reset segment."""
+        """Value of the previous symbol, with 0 at each reset and each restart."""
         flat = values.reshape(-1)
         prev = np.zeros_like(flat)
         prev[1:] = flat[:-1]
-        prev[np.flatnonzero(self.seg_start) * LANES] = 0
+        prev[np.flatnonzero(self.est_start) * LANES] = 0
         return prev.reshape(values.shape)
 
 
@@ -543,11 +741,17 @@ def _agree(a, b):
     return 16 * (a[0] * b[0] + a[1] * b[1]) >= 3 * (a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2)
 
 
-def _judge_pilots(arr, yx, yy, agree_fn, quadrant_fn, add_fn, signal=None):
-    """Runs the pilot judgement in symbol order. Returns per-lane quadrants and per-beat flags.
+def _judge_pilots(arr, yx, yy, agree_fn, quadrant_fn, add_fn, signal=None, dtype=np.int64):
+    """Runs the pilot judgement in symbol order. Returns per-lane quadrants, per-beat flags and the per-beat
+    monitor counts and residual sums.
 
     Pilots of a beat without signal are left unjudged but stay in the pilot mask.
     """
+    judged = np.zeros(arr.n, dtype=np.int64)
+    corrected = np.zeros(arr.n, dtype=np.int64)
+    errors = np.zeros(arr.n, dtype=np.int64)
+    res_num = np.zeros(arr.n, dtype=dtype)
+    res_den = np.zeros(arr.n, dtype=dtype)
     qx_lane = np.zeros((arr.n, LANES), dtype=np.int64)
     qy_lane = np.zeros((arr.n, LANES), dtype=np.int64)
     slip = np.zeros(arr.n, dtype=bool)
@@ -556,7 +760,7 @@ def _judge_pilots(arr, yx, yy, agree_fn, quadrant_fn, add_fn, signal=None):
     mask = np.zeros(arr.n, dtype=object)
     qx = qy = pend_x = pend_y = 0
     for m in range(arr.n):
-        if arr.seg_start[m]:
+        if arr.est_start[m]:
             qx = qy = pend_x = pend_y = 0
         qx_lane[m, :] = qx
         qy_lane[m, :] = qy
@@ -569,36 +773,50 @@ def _judge_pilots(arr, yx, yy, agree_fn, quadrant_fn, add_fn, signal=None):
             b = rot1(rot1(yy(m, lane), py), qy)
             r_x = quadrant_fn(a)
             r_y = quadrant_fn(b)
+            judged[m] += 1
             if agree_fn(a, b):
                 r = quadrant_fn(add_fn(a, b))
                 if r:
                     qx = (qx + r) & 3
                     qy = (qy + r) & 3
                     slip[m] = True
+                    corrected[m] += 1
                 err_x[m] |= r_x != r
                 err_y[m] |= r_y != r
+                errors[m] += int(r_x != r) + int(r_y != r)
                 pend_x = pend_y = 0
+                a, b = rot1(a, r), rot1(b, r)
             else:
                 if r_x:
                     err_x[m] = True
                 if r_y:
                     err_y[m] = True
-                if r_x and r_x == pend_x:
+                errors[m] += int(r_x != 0) + int(r_y != 0)
+                fix_x = r_x and r_x == pend_x
+                fix_y = r_y and r_y == pend_y
+                if fix_x:
                     qx = (qx + r_x) & 3
-                    slip[m] = True
                     pend_x = 0
+                    a = rot1(a, r_x)
                 else:
                     pend_x = r_x
-                if r_y and r_y == pend_y:
+                if fix_y:
                     qy = (qy + r_y) & 3
-                    slip[m] = True
                     pend_y = 0
+                    b = rot1(b, r_y)
                 else:
                     pend_y = r_y
+                if fix_x or fix_y:
+                    slip[m] = True
+                    corrected[m] += 1
+            # residual of the corrected pilot vectors
+            res_num[m] += (a[1] - a[0]) ** 2 + (b[1] - b[0]) ** 2
+            res_den[m] += (a[0] + a[1]) ** 2 + (b[0] + b[1]) ** 2
             qx_lane[m, lane:] = qx
             qy_lane[m, lane:] = qy
         mask[m] = bits
-    return qx_lane, qy_lane, slip, err_x, err_y, mask
+    monitor = {"judged": judged, "corrected": corrected, "errors": errors, "num": res_num, "den": res_den}
+    return qx_lane, qy_lane, slip, err_x, err_y, mask, monitor
 
 
 # Bit-true datapath
@@ -635,7 +853,7 @@ def wiener_bittrue(arr, u):
     p47 = prefix[:, :, LANES - 1].tolist()
     f = [0, 0]
     for m in range(n):
-        if arr.seg_start[m]:
+        if arr.est_start[m]:
             f = [0, 0]
         elif arr.est_switch[m] and arr.u_shift[m] != arr.u_shift[m - 1]:
             diff = int(arr.u_shift[m] - arr.u_shift[m - 1])
@@ -730,7 +948,7 @@ def _blocks(arr):
     m = 0
     while m < arr.n:
         end = m + 1
-        while end < arr.n and end - m < K_DELAY + 1 and not arr.seg_start[end]:
+        while end < arr.n and end - m < K_DELAY + 1 and not arr.est_start[end]:
             end += 1
         yield m, end
         m = end
@@ -761,11 +979,12 @@ def front_end_bittrue(arr, x=None, y=None):
     last_u = (0, 0)
     for m, end in _blocks(arr):
         for j in range(m, end):
-            if arr.seg_start[j]:
+            if arr.est_start[j]:
+                # a restart also drops the queued updates and the pairing of lane 0
                 first, delta_prev, phi_next, last_u = j, 0, 0, (0, 0)
             source = j - K_DELAY - 1
             step = int(update[source]) if source >= first else 0
-            if arr.est_switch[j] and not arr.keep_delta[j]:
+            if arr.restart[j] or (arr.est_switch[j] and not arr.keep_delta[j]):
                 d = int(arr.delta[j])
             else:
                 d = wrap_delta(delta_prev + step)
@@ -854,7 +1073,7 @@ def run_bittrue(records, trace=False):
     dyr = sat_sym(rnd(yr * c2 + yi * s2, 12), 8)
     dyi = sat_sym(rnd(yi * c2 - yr * s2, 12), 8)
 
-    qx, qy, slip, err_x, err_y, mask = _judge_pilots(
+    qx, qy, slip, err_x, err_y, mask, monitor = _judge_pilots(
         arr,
         lambda m, k: (int(dxr[m, k]), int(dxi[m, k])),
         lambda m, k: (int(dyr[m, k]), int(dyi[m, k])),
@@ -871,7 +1090,7 @@ def run_bittrue(records, trace=False):
         hard_y=hard_decisions(syr, syi, arr),
         slip=slip, pilot_error_x=err_x, pilot_error_y=err_y,
         pilot_mask=mask, frame_start=arr.frame_start, segment=arr.segment,
-        delta=front["delta"], signal=front["signal"])
+        delta=front["delta"], signal=front["signal"], monitor=monitor, restart=arr.restart)
     if trace:
         out.update(u=u, s=s, est=est, phi=phi, count=count, theta=theta, look_ahead=arr.look_ahead,
                    quadrant_x=qx, quadrant_y=qy, derot_x=np.stack([xr, xi], -1), derot_y=np.stack([yr, yi], -1),
@@ -909,11 +1128,11 @@ def front_end_float(arr, x, y):
     last_u = 0j
     for m, end in _blocks(arr):
         for j in range(m, end):
-            if arr.seg_start[j]:
+            if arr.est_start[j]:
                 first, delta_prev, phi_next, last_u = j, 0.0, 0.0, 0j
             source = j - K_DELAY - 1
             step = update[source] if source >= first else 0.0
-            if arr.est_switch[j] and not arr.keep_delta[j]:
+            if arr.restart[j] or (arr.est_switch[j] and not arr.keep_delta[j]):
                 d = arr.delta[j] / float(1 << 24)
             else:
                 d = (delta_prev + step + 0.125) % 0.25 - 0.125
@@ -974,7 +1193,7 @@ def wiener_float(arr, u, beta):
     state_before = np.zeros(n, dtype=complex)
     f = 0j
     for m in range(n):
-        if arr.seg_start[m]:
+        if arr.est_start[m]:
             f = 0j
         elif arr.est_switch[m]:
             f *= 2.0 ** float(arr.u_shift[m - 1] - arr.u_shift[m])
@@ -1028,14 +1247,14 @@ def run_float(records, x=None, y=None, beta=None, trace=False):
     ox = xd * back
     oy = yd * back
 
-    qx, qy, slip, err_x, err_y, mask = _judge_pilots(
+    qx, qy, slip, err_x, err_y, mask, monitor = _judge_pilots(
         arr,
         lambda m, k: (ox[m, k].real, ox[m, k].imag),
         lambda m, k: (oy[m, k].real, oy[m, k].imag),
         _agree,
         lambda v: quadrant(*v),
         lambda a, b: (a[0] + b[0], a[1] + b[1]),
-        front["signal"])
+        front["signal"], dtype=float)
     soft_x = ox * (-1j) ** qx
     soft_y = oy * (-1j) ** qy
     out.update(
@@ -1044,7 +1263,7 @@ def run_float(records, x=None, y=None, beta=None, trace=False):
         hard_y=hard_decisions(soft_y.real, soft_y.imag, arr),
         slip=slip, pilot_error_x=err_x, pilot_error_y=err_y,
         pilot_mask=mask, frame_start=arr.frame_start, segment=arr.segment,
-        delta=front["delta"], signal=front["signal"])
+        delta=front["delta"], signal=front["signal"], monitor=monitor, restart=arr.restart)
     if trace:
         out.update(u=u, s=s, phi=phi, count=count, theta=theta, look_ahead=arr.look_ahead,
                    accumulator=front["phi"], e_sum=front["e_sum"], angle=front["angle"], update=front["update"])
@@ -1109,9 +1328,12 @@ def unpack_out_beat(text):
 
 # Stimulus files
 
-def run_stim(lines):
-    """Runs stim.txt lines through the model. Returns (engine, bit-true result, expect lines, apb checks)."""
-    engine = Engine()
+def run_stim(lines, sink_always=True):
+    """Runs stim.txt lines through the model. Returns (engine, bit-true result, expect lines, apb checks).
+
+    sink_always tells whether case.cfg gives an always-ready sink, which makes drained monitor reads exact.
+    """
+    engine = Engine(sink_always)
     segments = [[]]
     checks = []
     deferred = []

@@ -17,8 +17,10 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 
 def run_channel(chan, beta, lag, delta=0, u_shift=8, spacing=32, pilot_seed=1, gaps=None, skip_program=False,
-                mode=0, freq=0):
+                mode=0, freq=0, window=None):
     engine = cm.Engine()
+    if window is not None:
+        engine.write(cm.ADDR_MSPE_WINDOW, window)
     if not skip_program:
         engine.write(cm.ADDR_FREQ, freq)
         for j, value in enumerate(ch.beta_table(beta)):
@@ -175,7 +177,7 @@ def test_pack_roundtrip():
 def test_cases_reproduce_from_stimulus():
     for definition in make_cases.load_definitions():
         builder, _, _, expect = make_cases.build(definition)
-        _, _, again, checks = cm.run_stim(builder.stim)
+        _, _, again, checks = cm.run_stim(builder.stim, builder.engine.sink_always)
         assert again == expect, definition["name"]
         for check in checks:
             if check[0] == "W":
@@ -414,6 +416,216 @@ def test_status_signal_readback():
         engine.beat(0, *chan.beat(m))
     status = engine.read(cm.ADDR_STATUS)
     assert status.mask & 8 and not status.data & 8
+
+
+# Restart and monitors
+
+def restart_run(restart_at, nbeats=260, gaps=None, freq=1 | (2 << 4), extra=None):
+    """Programmed run with RESTART written just before beat restart_at (None for no restart)."""
+    run = ch.FrameRun(start=12, period=2048, spacing=32, pilot_seed=8)
+    chan = ch.generate(nbeats, 71, q_db=11, linewidth_t=1e-4, freq=15000 / float(1 << 24), phase0=0.9, runs=[run],
+                       slips=[(150 * cm.LANES + 3, 1)])
+    engine = cm.Engine()
+    engine.write(cm.ADDR_FREQ, freq)
+    for j, value in enumerate(ch.beta_table(ch.beta_from(1e-4, 11))):
+        engine.write(cm.ADDR_BETA + 4 * j, value)
+    for i, value in enumerate(ch.pilot_table(8)):
+        engine.write(cm.ADDR_PILOT + 4 * i, value)
+    engine.write(cm.ADDR_EST, 8 | (8 << 8))
+    engine.write(cm.ADDR_DELTA, 12000)
+    engine.write(cm.ADDR_CTRL, cm.CTRL_APPLY)
+    gaps = gaps or [0] * nbeats
+    for m in range(nbeats):
+        if m == restart_at:
+            if extra:
+                extra(engine)
+            engine.write(cm.ADDR_CTRL, cm.CTRL_RESTART)
+        engine.beat(gaps[m], *chan.beat(m))
+    return chan, engine
+
+
+def test_restart_equals_a_fresh_start():
+    # a near tagged beat, so the beat before also loses its look-ahead; the loop and a slip are in play
+    at = 170
+    _, restarted = restart_run(at)
+    _, plain = restart_run(None)
+    chan, _ = restart_run(None)
+    fresh = cm.Engine()
+    fresh.write(cm.ADDR_FREQ, 1 | (2 << 4))
+    for j, value in enumerate(ch.beta_table(ch.beta_from(1e-4, 11))):
+        fresh.write(cm.ADDR_BETA + 4 * j, value)
+    for i, value in enumerate(ch.pilot_table(8)):
+        fresh.write(cm.ADDR_PILOT + 4 * i, value)
+    fresh.write(cm.ADDR_EST, 8 | (8 << 8))
+    fresh.write(cm.ADDR_DELTA, 12000)
+    fresh.write(cm.ADDR_CTRL, cm.CTRL_APPLY)
+    for m in range(at, chan.nbeats):
+        fresh.beat(0, *chan.beat(m))
+    a = cm.run_bittrue(restarted.records, trace=True)
+    b = cm.run_bittrue(fresh.records)
+    c = cm.run_bittrue(plain.records, trace=True)
+    assert cm.pack_out_beats(a)[at:] == cm.pack_out_beats(b)
+    assert cm.pack_out_beats(a)[:at - 1] == cm.pack_out_beats(c)[:at - 1]
+    assert c["look_ahead"][at - 1] and not a["look_ahead"][at - 1]
+    assert a["delta"][at] == 12000 and np.all(a["delta"][at:at + cm.K_DELAY + 1] == 12000)
+    assert a["accumulator"][at] == 0
+    assert a["slip"][at:].any()
+    fa = cm.run_float(restarted.records)
+    fb = cm.run_float(fresh.records)
+    assert np.allclose(fa["soft_x"][at:], fb["soft_x"]) and np.allclose(fa["delta"][at:], fb["delta"])
+
+
+def test_restart_with_apply_loads_delta_despite_keep_delta():
+    def apply_too(engine):
+        engine.write(cm.ADDR_FREQ, 1 | (2 << 4) | (1 << 8))
+        engine.write(cm.ADDR_DELTA, 14000)
+        engine.write(cm.ADDR_EST, 12 | (7 << 8))
+        engine.write(cm.ADDR_CTRL, cm.CTRL_APPLY | cm.CTRL_RESTART)
+        assert engine.read(cm.ADDR_STATUS).data & 0x12 == 0x12
+    _, engine = restart_run(100, extra=apply_too)
+    record = engine.records[100]
+    assert record.restart and record.est_switch and record.symbol_lane == 0
+    out = cm.run_bittrue(engine.records, trace=True)
+    assert out["delta"][100] == 14000 and out["accumulator"][100] == 0
+
+
+def test_restart_pending_status_and_second_write():
+    _, engine = restart_run(None, nbeats=60)
+    engine.write(cm.ADDR_CTRL, cm.CTRL_RESTART, 0xE)
+    assert not engine.read(cm.ADDR_STATUS).data & cm.STATUS_RESTART_PENDING
+    engine.write(cm.ADDR_CTRL, cm.CTRL_RESTART)
+    engine.write(cm.ADDR_CTRL, cm.CTRL_RESTART)
+    assert engine.read(cm.ADDR_STATUS).data & cm.STATUS_RESTART_PENDING
+    x, y, _ = unpack_zero()
+    engine.beat(5, x, y, 0)
+    engine.beat(5, x, y, 0)
+    assert [r.restart for r in engine.records[-2:]] == [True, False]
+    status = engine.read(cm.ADDR_STATUS)
+    assert not status.data & cm.STATUS_RESTART_PENDING and status.mask & cm.STATUS_RESTART_PENDING
+    # unsynchronized again until the next frame start, which SYNC may or may not show
+    assert not engine.sync and not status.mask & cm.STATUS_SYNC
+
+
+def unpack_zero():
+    return np.zeros((cm.LANES, 2), np.int64), np.zeros((cm.LANES, 2), np.int64), 0
+
+
+def test_monitor_counts_follow_the_beat_flags():
+    _, engine = restart_run(130)
+    out = cm.run_bittrue(engine.records)
+    mon = out["monitor"]
+    assert np.array_equal(mon["corrected"] > 0, out["slip"])
+    assert np.array_equal(mon["errors"] > 0, out["pilot_error_x"] | out["pilot_error_y"])
+    pilots = np.array([bin(int(v)).count("1") for v in out["pilot_mask"]])
+    assert np.array_equal(mon["judged"], np.where(out["signal"], pilots, 0))
+    assert mon["num"].max() < 1 << 20 and mon["den"].max() < 1 << 20
+
+
+def test_mspe_estimates_the_residual_phase_variance():
+    # W = 10; the last closed window is compared with the exact residual angle of its pilots
+    run = ch.FrameRun(start=0, period=2048, spacing=32, pilot_seed=9)
+    summary = []
+    for q_db, linewidth in ((10, 1e-4), (14, 4e-4)):
+        chan = ch.generate(1500, 23, q_db=q_db, linewidth_t=linewidth, freq=2000 / float(1 << 24), phase0=0.2,
+                           runs=[run])
+        engine = run_channel(chan, ch.beta_from(linewidth, q_db), 8, 2000, pilot_seed=9, window=10)
+        out = cm.run_bittrue(engine.records, trace=True)
+        for _ in range(cm.SETTLED_ACCESS):
+            engine.read(cm.ADDR_ID)
+        num = engine.read(cm.ADDR_MSPE_NUM)
+        den = engine.read(cm.ADDR_MSPE_DEN)
+        count = engine.read(cm.ADDR_MSPE_PILOTS)
+        assert num.mask == den.mask == count.mask == 0xFFFF_FFFF
+        assert count.data >= 1 << 10
+        measured = num.data / den.data
+        freq_phase = (out["accumulator"][:, None] + np.arange(cm.LANES)[None, :] * out["delta"][:, None]) % (1 << 24)
+        theta = (out["theta"] * 2 * np.pi / (1 << 14) + freq_phase * 2 * np.pi / (1 << 24)).reshape(-1)
+        lanes = np.flatnonzero(chan.pilot[:chan.nbeats * cm.LANES])
+        # beats of the last closed window
+        total, first, window = 0, 0, None
+        for m, judged in enumerate(out["monitor"]["judged"]):
+            total += int(judged)
+            if total >= 1 << 10:
+                window, first, total = (first, m + 1), m + 1, 0
+        last = lanes[(lanes >= window[0] * cm.LANES) & (lanes < window[1] * cm.LANES)]
+        assert len(last) == count.data
+        # truth: the exact angle of each unquantized pilot after the engine's derotation, from its diagonal
+        rot = np.exp(-1j * theta[last])
+        err = np.concatenate([np.angle(-(sym.reshape(-1)[last] * rot) ** 4) / 4
+                              for sym in (chan.x_float, chan.y_float)])
+        carrier = np.angle(np.exp(4j * (theta[last] - chan.phase[last]))) / 4
+        truth = float(np.mean(err ** 2))
+        summary.append(f"Q {q_db} dB, linewidth {linewidth}: MSPE {measured:.4f} rad^2 over {count.data} pilots, "
+                       f"true {truth:.4f} (carrier estimate alone {np.mean(carrier ** 2):.4f})")
+        # NUM / DEN is a ratio of sums taken to first order, so it reads low by about 2 MSPE relative
+        assert abs(measured - truth) < (0.05 + 3 * truth) * truth, summary[-1]
+    print("residual pilot error: " + "; ".join(summary))
+
+
+def test_monitor_window_clear_and_saturation():
+    engine = cm.Engine()
+    n = 12
+    stats = {"judged": np.array([1, 2, 0, 3, 1, 1, 2, 2, 0, 1, 3, 1]),
+             "corrected": np.array([0, 1, 0, 1, 0, 0, 0, 1, 0, 0, 1, 0]) * 40000,
+             "errors": np.array([0, 2, 0, 1, 0, 0, 1, 0, 0, 0, 2, 0]),
+             "num": np.arange(n) * 10, "den": np.arange(n) * 100 + 7}
+    engine.records = [None] * n
+    engine._stats = lambda: stats
+    engine.mspe_window = 2
+    engine.monitor_events = [(0, "window", 2), (6, "clear", None)]
+    v = engine.monitor_values(5)
+    # windows of 4: beats 0-3 close with 6 pilots, beat 4 holds 1
+    assert v[cm.ADDR_MSPE_PILOTS] == 6 and v[cm.ADDR_MSPE_NUM] == 60 and v[cm.ADDR_MSPE_DEN] == 628
+    assert v["window_count"] == 1 and v[cm.ADDR_SLIP_COUNT] == cm.COUNT_MAX and v[cm.ADDR_PILOT_ERRORS] == 3
+    assert not any(engine.monitor_values(6)[reg] for reg in cm.MONITORS)
+    v = engine.monitor_values(12)
+    # cleared after beat 5: beats 6-7 close a window of 4, beats 8-10 another, beat 11 holds 1
+    assert v[cm.ADDR_MSPE_PILOTS] == 4 and v[cm.ADDR_MSPE_NUM] == 10 * (8 + 9 + 10)
+    assert v[cm.ADDR_MSPE_DEN] == 100 * (8 + 9 + 10) + 21 and v["window_count"] == 1
+    assert v[cm.ADDR_SLIP_COUNT] == cm.COUNT_MAX and v[cm.ADDR_PILOT_ERRORS] == 3
+
+
+def test_monitor_reads_need_a_drained_pipeline():
+    _, engine = restart_run(None, nbeats=200)
+    early = engine.read(cm.ADDR_MSPE_PILOTS)
+    values = engine.monitor_values(engine.segment_beats())
+    for _ in range(cm.SETTLED_ACCESS - 1):
+        engine.read(cm.ADDR_ID)
+    late = engine.read(cm.ADDR_PILOT_ERRORS)
+    assert late.mask == 0xFFFF_FFFF and late.data == values[cm.ADDR_PILOT_ERRORS]
+    assert engine.read(cm.ADDR_DELTA_NOW).data == engine._front()["delta"][-1] & cm.DELTA_MASK
+    assert early.data == values[cm.ADDR_MSPE_PILOTS]
+    other = cm.Engine(sink_always=False)
+    other.records, other.segment_first, other.segment = engine.records, 0, 0
+    other._stats_cache = None
+    for _ in range(30):
+        other.read(cm.ADDR_ID)
+    # with a sink that may stall, the count of the last window may still be short of the last beats
+    assert not other.monitors_settled()
+    # a CLEAR that may split the beats in flight leaves the counters unknown until a drained one
+    engine.beat(0, *unpack_zero())
+    engine.write(cm.ADDR_CTRL, cm.CTRL_CLEAR)
+    assert engine.read(cm.ADDR_SLIP_COUNT).mask == 0
+    for _ in range(cm.SETTLED_ACCESS):
+        engine.read(cm.ADDR_ID)
+    engine.write(cm.ADDR_CTRL, cm.CTRL_CLEAR)
+    assert engine.read(cm.ADDR_SLIP_COUNT).mask == 0xFFFF_FFFF
+
+
+def test_new_register_rules():
+    engine = cm.Engine()
+    assert engine.read(cm.ADDR_MSPE_WINDOW).data == cm.WINDOW_RESET
+    for addr in cm.MONITORS + (cm.ADDR_DELTA_NOW,):
+        assert (engine.read(addr).data, engine.read(addr).err) == (0, 0)
+        assert engine.write(addr, 0xFFFF_FFFF) == 0 and engine.read(addr).data == 0
+    for addr in (0x034, 0x038, 0x03C, 0x058, 0x0FC):
+        assert engine.write(addr, 1) == 1 and engine.read(addr).err == 1
+    assert engine.write(cm.ADDR_MSPE_WINDOW, 0xFFFF_FFF3, 0x1) == 0
+    assert engine.read(cm.ADDR_MSPE_WINDOW).data == 3
+    engine.write(cm.ADDR_CTRL, cm.CTRL_APPLY)
+    assert engine.write(cm.ADDR_MSPE_WINDOW, 5) == 0 and engine.read(cm.ADDR_MSPE_WINDOW).data == 5
+    assert engine.write(cm.ADDR_EST, 5) == 1
+    assert engine.read(cm.ADDR_STATUS).data == 2
 
 
 def main():
