@@ -27,7 +27,7 @@ TB_TOP ?= tb_cpr_top
 CASE_ARG ?= +case_dir=
 
 # Units whose mutants run in CI
-MUTANT_UNITS ?= ingress regs freq freq_est modrem wiener unwrap derot
+MUTANT_UNITS ?= ingress regs freq freq_est modrem wiener unwrap derot monitors
 
 # Shipped builds
 BUILD_NAMES := full layout
