@@ -11,8 +11,10 @@ demapper a fixed 38 cycles later. We cite the paper below by section and equatio
 ::
 
    in beat -> ingress -> freq -> modrem -> wiener -> unwrap -> derot -> out beat
-                |          |                           ^          ^
-                |          +--- symbol delay line -----+----------+
+                |          | ^        |                  ^ ^        ^
+                |          | +-- freq_est (update) --+---+ |        |
+                |          |          (signal flag) -+     |        |
+                |          +--- symbol delay line ---------+--------+
                 +--- pilot slots, masks and apply tags travel with the beat --->
    APB4 -> regs (shadow settings, APPLY) -> every unit
 
@@ -23,11 +25,12 @@ Units
 Unit            Instance     Job                                                                   Cycles
 =============== ============ ===================================================================== =======
 Ingress         cpr_ingress  input register, handshake, near tag, pilot counter and slots, tags    1
-Frequency       cpr_freq     phase accumulator, ramp table, sine and cosine, complex multiply      3
-Mod. removal    cpr_modrem   fourth power, joint X plus Y term U                                   3
+Frequency       cpr_freq     phase accumulator, ramp table, update queue, complex multiply         3
+Mod. removal    cpr_modrem   fourth power, 16QAM ring classes, joint X plus Y term U               3
+Freq. error     cpr_freq_est differential sum, signal flag, arg, loop update (beside the filter)   3, 11
 Wiener filter   cpr_wiener   forward and backward scans, the beat loop, look-ahead window          16
 Unwrap          cpr_unwrap   arg by CORDIC, cycle count, phase estimate, pilot judgement           11
-Derotation      cpr_derot    sine and cosine, complex multiply, quadrants, slicer, output buffer   4
+Derotation      cpr_derot    complex multiply, quadrants, slicers, differential decoding, buffer   4
 Registers       cpr_regs     APB4 slave, shadow settings, APPLY                                    off path
 =============== ============ ===================================================================== =======
 
@@ -236,7 +239,8 @@ taken apart from the common slips that the sum decides.
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 In 16QAM mode the power of each derotated symbol, p = a^2 + b^2, sorts it into a ring. Symbols with p below
-``RING_INNER`` are inner, those at or above ``RING_OUTER`` are outer, and the rest are middle. Inner and
+``RING_INNER`` are inner, those at or above ``RING_OUTER`` are outer, and the rest are middle. A symbol that meets both tests (possible only when ``RING_INNER`` is above
+``RING_OUTER``) counts as outer. Inner and
 outer symbols lie on the diagonals, so their fourth power carries the phase as in QPSK. The fourth power v of
 each symbol is computed as for QPSK and then replaced by rnd(v, ``OUTER_SHIFT``) for an outer symbol and by 0
 for a middle one, before the joint sum and the U shift. Pilots are sent at the outer-corner amplitude, so they
@@ -250,7 +254,7 @@ is too large. This holds for every symbol switch at a lane above 0, whatever the
 16QAM slicing and differential decoding
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In 16QAM mode hard bit 2 is 1 when |soft re| > ``SLICE`` and hard bit 3 when |soft im| > ``SLICE``. Bits 1
+In 16QAM mode hard bit 2 is 1 when ``|soft re| > SLICE`` and hard bit 3 when ``|soft im| > SLICE``. Bits 1
 and 0 are the signs as for QPSK.
 
 The quadrant number of a symbol is {bit 1, bit 0 xor bit 1} of its hard decision, so the sign pairs (re, im)
@@ -271,13 +275,13 @@ The loop measures the residual offset on the joint terms. For beat m the differe
    E = sum_{k=0..N-1} U(Nm + k) conj(U(Nm + k - 1))
 
 computed exactly, where the term before lane 0 is lane N - 1 of the previous accepted beat (0 after reset).
-The beat carries signal when |Er| + |Ei| >= ``SIGNAL`` * 2^12. The arg of E, by the CORDIC of "Root and cycle
-count", uses a normalized input: with M = max(|Er|, |Ei|) and s the number of bits of M above 19 (0 when M
+The beat carries signal when ``|Er| + |Ei| >= SIGNAL * 2^12``. The arg of E, by the CORDIC of "Root and cycle
+count", uses a normalized input: with ``M = max(|Er|, |Ei|)`` and s the number of bits of M above 19 (0 when M
 < 2^19), the CORDIC starts from (Er >> s, Ei >> s) and its 16-bit angle z, read as a signed number e in units
 of 2^-16 turn, is the measurement. It is four times the residual offset per symbol, because the terms are
 fourth powers.
 
-The update of beat m is u = 0 when the loop is off or the beat has no signal, and otherwise e * 2 for GAIN =
+The update of beat m is first used by beat m + K + 1. The update u is 0 when the loop is off or the beat has no signal, and otherwise e * 2 for GAIN =
 0, e for GAIN = 1 and rnd(e, GAIN - 1) for larger gains. This is μ e / 4 in units of 2^-24 turn with μ =
 2^-(5 + GAIN). The loop and the threshold of beat m are those in force for beat m.
 
@@ -291,5 +295,16 @@ on being applied to the loaded value. After reset Δ is ``DELTA``'s reset value 
 
 A beat without signal also has its pilots left unjudged, so a loss of signal neither walks Δ away nor counts
 false slips. The loop is stable for μ up to about 2^-4 with this delay, so 2^-5 is the largest gain offered.
-A residual offset of f turns per symbol is pulled in when |f| < 1/8, less the noise margin of the
+A residual offset of f turns per symbol is pulled in when ``|f| < 1/8``, less the noise margin of the
 measurement, and within about 40/μ beats.
+
+Residual pilot error
+~~~~~~~~~~~~~~~~~~~~
+
+At every judged pilot each polarization's vector is taken after the corrections made at that pilot, that is
+a' = a (-j)^r for a common rotation r, a' = a (-j)^(rX) for a correction of X alone, and a' = a otherwise
+(likewise b' for Y). The beat's residual sums are N = sum of (a'i - a'r)^2 + (b'i - b'r)^2 and D = sum of
+(a'r + a'i)^2 + (b'r + b'i)^2 over its judged pilots, together with its counts of judged pilots, of pilots
+with a correction and of polarization pilot errors. The monitors add them up as described in the interface
+document.
+

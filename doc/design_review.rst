@@ -3,9 +3,7 @@ Design review
 
 The plan was reviewed before any RTL was written, and again later, by reviewers who had no part in it and who
 had only the requirements and the plan. Each finding below is a concrete failing case that held for the plan.
-The plan was changed for every one of them, and the table names the test or run that covers the fix. Where
-that test belongs to a part of the engine that is not built yet, the table says so, and the rule is already in
-the specification.
+The plan was changed for every one of them, and the table names the test or run that covers the fix.
 
 Plan review
 -----------
@@ -25,22 +23,22 @@ Plan review
      - high
      - A slip quadrant per polarization, applied after the final multiply by swapping and negating. A
        polarization alone is corrected when the same rotation is seen at two consecutive pilots.
-     - Unit test of the slip corrector (``tb_cpr_unwrap``). The top-level test with X and Y rotated by 1, 2
-       and 3 quadrants at start and mid-stream is not written yet.
+     - Unit test of the slip corrector (``tb_cpr_unwrap``) and the ``target_pol_*`` cases. Three of the
+       twelve offsets are corrected one or two pilots late (a listed known issue, see entry 9).
    * - 2
      - At Q = 9 dB a QPSK pilot is wrong about once in 200, so a rule that needs both polarizations to agree
        misses about 1 percent of real slips at the first pilot.
      - high
      - The common rotation is the quadrant of the sum of the two derotated pilot vectors.
-     - Slip-injection test with at least 200 common slips at Q = 9 dB, not written yet.
+     - ``target_slips_p32`` (200 slips) and ``target_slips_p64`` (100 slips).
    * - 3
      - A frequency update applied a fixed number of cycles after its beat lands on a beat that depends on the
        gaps, so bit-true expected values cannot match, and μ = 2^-3 is unstable.
      - high
      - Each update is applied exactly K = 18 accepted beats later through a register queue, with μ at most
        2^-5.
-     - The frequency loop is not built yet. Planned test: one stimulus under three gap patterns and under
-       backpressure gives identical output.
+     - ``freq_loop_gaps_a``, ``_b``, ``_c`` and ``freq_loop_backpressure``, whose expected files are
+       identical.
    * - 4
      - Look-ahead waiting counted in pipeline cycles makes a stall inside an input gap change the soft
        values, which no model can predict.
@@ -54,8 +52,7 @@ Plan review
      - high
      - The arg of zero is 0. Below a signal threshold a beat contributes nothing to the frequency loop and its
        pilots are not judged.
-     - ``all_zero`` covers the arg of zero in the phase path. The frequency-loop and threshold parts are not
-       built yet.
+     - ``all_zero`` and ``freq_loop_zero_input``.
    * - 6
      - APPLY with no following frame start leaves every shadow write refused until reset.
      - medium
@@ -68,8 +65,9 @@ Plan review
      - high
      - The beat before the switch is finished without look-ahead, and the state is rescaled by the U-shift
        difference with saturation.
-     - ``lag_sweep`` switches β, D and the U shift at a frame start in lane 20. The 16QAM half of the test is
-       not written yet.
+     - ``lag_sweep`` switches β, D and the U shift at frame starts in lanes 33 and 20, and ``mode_switch``
+       switches QPSK and 16QAM with them. The filter's one-LSB comparison with the direct form across a
+       switch is run on the model only.
    * - 8
      - With one multiply or one add per stage each scan level takes two cycles and the total latency
        reaches 46 to 53 cycles.
@@ -96,22 +94,22 @@ Second review
      - high
      - An agreement test on the two pilot vectors. When they disagree no common rotation is taken, and each
        polarization is corrected alone at the second consecutive pilot with the same rotation.
-     - ``tb_cpr_unwrap`` (single-polarization rotations by 1, 2 and 3 quadrants). Top-level test not written
-       yet.
+     - ``tb_cpr_unwrap`` and the ``target_pol_*`` cases. The agreement test still passes falsely on about
+       13 percent of pilots for a quarter-turn offset at Q = 9 dB, so three of twelve offsets are corrected
+       late. Listed as a known issue.
    * - 10
      - Near the edge of the range the frequency loop can settle Rs/4 away. Pilots 32 or 64 symbols apart
        then see whole turns and every monitor looks healthy.
      - high
      - Δ is held modulo a quarter turn per symbol, in [-Rs/8, Rs/8), so a wrong-sign pull wraps back into
        range and the next pilot corrects the remaining quadrant.
-     - Frequency loop not built yet. Planned: edge-of-range acquisition from Δ = 0 at 0.98 Rs/8 over many
-       seeds.
+     - ``freq_loop_edge`` in the RTL, and the model's self-test over five starts at 0.98 and 0.99 Rs/8.
    * - 11
      - A switch from 16QAM to QPSK at a frame start in lane 1 applies the QPSK terms with the smaller 16QAM
        U shift for the rest of that beat, and the filter state overflows.
      - high
      - From the frame-start lane to the end of that beat the larger of the old and new U shifts is used.
-     - 16QAM not built yet. Planned: 16QAM to QPSK switch at lane 1 against the model.
+     - ``mode_switch`` (16QAM to QPSK at lane 1) and ``tb_cpr_modrem``.
    * - 12
      - A demapper that waits for out_valid before raising out_ready deadlocks a rule that stops the pipeline
        whenever out_ready is low.

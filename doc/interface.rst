@@ -178,23 +178,30 @@ is low keeps its old value. Reserved bits read as zero and ignore writes. ``PPRO
 Register map
 ~~~~~~~~~~~~
 
-=========== =============== ====== =============================================================
-Offset      Name            Access Description
-=========== =============== ====== =============================================================
-0x000       ``ID``          RO     0x4350_5201
-0x004       ``CTRL``        WO     actions, reads as zero
-0x008       ``STATUS``      RO     engine state
-0x010       ``MODE``        RW     symbol settings, shadowed
-0x014       ``EST``         RW     estimator settings, shadowed
-0x018       ``DELTA``       RW     frequency offset, shadowed (estimator group)
-0x01C       ``FREQ``        RW     frequency loop, shadowed (estimator group)
-0x020       ``RING_INNER``  RW     16QAM inner-ring threshold, shadowed (symbol group)
-0x024       ``RING_OUTER``  RW     16QAM outer-ring threshold, shadowed (symbol group)
-0x028       ``QAM``         RW     16QAM outer-ring shift and slicer threshold, shadowed (symbol group)
-0x02C       ``SIGNAL``      RW     signal threshold, shadowed (estimator group)
-0x100-0x1BC ``BETA[1..48]`` RW     filter coefficient table, shadowed (estimator group)
-0x200-0x2FC ``PILOT[0..63]`` RW    pilot table, shadowed (symbol group)
-=========== =============== ====== =============================================================
+=========== ================== ====== ====================================================================
+Offset      Name               Access Description
+=========== ================== ====== ====================================================================
+0x000       ``ID``             RO     0x4350_5201
+0x004       ``CTRL``           WO     actions, reads as zero
+0x008       ``STATUS``         RO     engine state
+0x010       ``MODE``           RW     symbol settings, shadowed
+0x014       ``EST``            RW     estimator settings, shadowed
+0x018       ``DELTA``          RW     frequency offset, shadowed (estimator group)
+0x01C       ``FREQ``           RW     frequency loop, shadowed (estimator group)
+0x020       ``RING_INNER``     RW     16QAM inner-ring threshold, shadowed (symbol group)
+0x024       ``RING_OUTER``     RW     16QAM outer-ring threshold, shadowed (symbol group)
+0x028       ``QAM``            RW     16QAM outer-ring shift and slicer threshold, shadowed (symbol group)
+0x02C       ``SIGNAL``         RW     signal threshold, shadowed (estimator group)
+0x030       ``MSPE_WINDOW``    RW     monitor window, not shadowed
+0x040       ``SLIP_COUNT``     RO     pilots at which a quadrant correction was made
+0x044       ``PILOT_ERRORS``   RO     polarization pilots judged in error
+0x048       ``MSPE_NUM``       RO     residual pilot error, numerator of the last window
+0x04C       ``MSPE_DEN``       RO     residual pilot power, denominator of the last window
+0x050       ``MSPE_PILOTS``    RO     judged pilots in the last window
+0x054       ``DELTA_NOW``      RO     frequency offset used for the last accepted beat
+0x100-0x1BC ``BETA[1..48]``    RW     filter coefficient table, shadowed (estimator group)
+0x200-0x2FC ``PILOT[0..63]``   RW     pilot table, shadowed (symbol group)
+=========== ================== ====== ====================================================================
 
 ``BETA[j]`` sits at 0x100 + 4 (j - 1) and ``PILOT[i]`` at 0x200 + 4 i. In the layout build ``BETA`` has 12
 entries and 0x130 to 0x1BC are unmapped.
@@ -206,20 +213,23 @@ Bits  Field      Description
 ===== ========== =========================================================================
 0     APPLY      1 requests that the shadow settings be applied at the next frame start
 1     CANCEL     1 withdraws a pending APPLY that no beat has been tagged with yet
-31:2  reserved
+2     RESTART    1 restarts the estimator at the next accepted beat (see "Restart")
+3     CLEAR      1 clears the slip and pilot-error counters and the monitor window
+31:4  reserved
 ===== ========== =========================================================================
 
 ``STATUS`` (read only):
 
-===== ============== =====================================================================
-Bits  Field          Description
-===== ============== =====================================================================
-0     SYNC           a frame start has been seen since reset
-1     APPLY_PENDING  an APPLY is in progress, from the write until every unit has switched
-2     APPLY_TAGGED   the pending APPLY has been tagged to a beat and can no longer be cancelled
-3     SIGNAL         the last beat through the frequency estimator was above the signal threshold
-31:4  reserved
-===== ============== =====================================================================
+===== =============== ======================================================================
+Bits  Field           Description
+===== =============== ======================================================================
+0     SYNC            a frame start has been seen since reset and since the last restart beat
+1     APPLY_PENDING   an APPLY is in progress, from the write until every unit has switched
+2     APPLY_TAGGED    the pending APPLY has been tagged to a beat and can no longer be cancelled
+3     SIGNAL          the last beat through the frequency estimator was above the signal threshold
+4     RESTART_PENDING a RESTART has been written and no beat has been tagged with it yet
+31:5  reserved
+===== =============== ======================================================================
 
 ``MODE`` (symbol settings):
 
@@ -294,6 +304,30 @@ differential sum, reset 16.
 
 ``PILOT[i]`` (symbol settings): bits 1:0 hold the X value and bits 3:2 the Y value of table entry i, reset 0.
 
+``MSPE_WINDOW``: bits 3:0 hold W, reset 8. A window closes at the end of the first beat in which its count of
+judged pilots reaches 2^W. Writing it restarts the window in progress. It is not shadowed, so it can be
+written while an APPLY is pending.
+
+Monitors (read only, reset 0):
+
+================= ====== ===========================================================================
+Register          Bits   Description
+================= ====== ===========================================================================
+``SLIP_COUNT``    15:0   pilots at which a common or a single-polarization correction was made,
+                         saturating at 65535
+``PILOT_ERRORS``  15:0   judged pilots in error, X and Y counted apart, saturating at 65535
+``MSPE_NUM``      31:0   sum over the last closed window of (vi - vr)^2 of both corrected pilot vectors
+``MSPE_DEN``      31:0   sum over the same window of (vr + vi)^2
+``MSPE_PILOTS``   15:0   judged pilots in that window
+``DELTA_NOW``     21:0   Δ used for the last accepted beat, in the format of ``DELTA``
+================= ====== ===========================================================================
+
+The mean squared phase error in rad^2 is ``MSPE_NUM`` / ``MSPE_DEN`` to first order, because a corrected
+pilot vector v lies near 45 degrees and its angle error ε has tan ε = (vi - vr)/(vr + vi). Software does the
+division. The counters, the window sums and the window count are cleared by ``CTRL.CLEAR`` and by reset, and
+never by RESTART. A beat is counted as it leaves the unwrap unit, so a read made at least L cycles after the
+last accepted beat, with no stall in between, sees every beat.
+
 Settings
 --------
 
@@ -317,23 +351,55 @@ coefficients. When the U shift changes, the filter state is rescaled by the diff
 settings has passed the last unit that loads them. ``STATUS.APPLY_TAGGED`` is set when the first beat is
 tagged and clears with ``APPLY_PENDING``.
 
+Restart
+~~~~~~~
+
+``CTRL.RESTART`` restarts the estimator without touching the registers, the settings in use or the stream. A
+RESTART written in cycle t tags the first beat accepted from cycle t + 1 on, and ``STATUS.RESTART_PENDING``
+is high from the write until that beat is tagged. Each unit clears its own estimator state as the tagged beat
+reaches it, so the tagged beat is the first one processed from the cleared state:
+
+* the engine is unsynchronized from that beat on, until the next frame start (which may lie in the same
+  beat), and pilots of the old count are dropped,
+* the frequency accumulator Φ is 0, Δ is loaded from the ``DELTA`` setting in use (the value last applied,
+  or the new one when the tagged beat also switches the estimator settings) whatever ``KEEP_DELTA`` says,
+  the frequency-loop updates of earlier beats are dropped whenever they arrive, the tagged beat's own update
+  is first used K + 1 beats later, and lane 0 of the tagged beat pairs with zero,
+* the filter state is 0, and the beat before the tagged one is finished without look-ahead,
+* the cycle count, the previous angle, both slip quadrants, both pending differences and the differential
+  decoding references are 0.
+
+Beats in flight are delivered as usual, and the ports keep accepting transfers throughout, so a beat and an
+APB access in the first cycle after the RESTART write are accepted. A RESTART written while one is pending
+has no effect. Settings applied by APPLY stay in use, and an APPLY still pending when the tagged beat arrives
+takes effect at that beat as for an unsynchronized engine. An estimator switch owed from a frame start above
+lane 0 in the previous beat lands on the tagged beat as usual.
+
 Rules where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-======================================================= ==============================================
-Case                                                    Outcome
-======================================================= ==============================================
-write to a shadowed register while APPLY_PENDING        ``PSLVERR``, register unchanged
-write to ``CTRL`` with APPLY while APPLY_PENDING        no effect, OKAY
-write to ``CTRL`` with CANCEL while pending, not tagged APPLY withdrawn, both status bits clear
-write to ``CTRL`` with CANCEL after tagging             ``PSLVERR``, the apply goes ahead
-CANCEL in the same cycle as the tagging beat            the apply goes ahead, the write answers OKAY
-write to ``CTRL`` with CANCEL and nothing pending       no effect, OKAY
-write to ``CTRL`` with both APPLY and CANCEL            taken as CANCEL alone
-write to ``ID`` or ``STATUS``                           ignored, OKAY
-access to an unlisted address                           ``PSLVERR``, nothing changes
-APPLY, and no frame start ever follows                  stays pending, CANCEL withdraws it
-two frame-start bits in one beat                        only the lowest lane acts
-======================================================= ==============================================
+======================================================== ==================================================
+Case                                                     Outcome
+======================================================== ==================================================
+write to a shadowed register while APPLY_PENDING         ``PSLVERR``, register unchanged
+write to ``CTRL`` with APPLY while APPLY_PENDING         no effect, OKAY
+write to ``CTRL`` with CANCEL while pending, not tagged  APPLY withdrawn, both status bits clear
+write to ``CTRL`` with CANCEL after tagging              ``PSLVERR``, the apply goes ahead
+CANCEL in the same cycle as the tagging beat             the apply goes ahead, the write answers OKAY
+write to ``CTRL`` with CANCEL and nothing pending        no effect, OKAY
+write to ``CTRL`` with both APPLY and CANCEL             taken as CANCEL alone
+write to ``CTRL`` with RESTART and APPLY or CANCEL       each acts as if written alone, so RESTART and
+                                                         CLEAR act even when a refused CANCEL answers
+                                                         ``PSLVERR``
+CLEAR in the same cycle as a counted beat                the counters and window read 0 afterwards
+write to ``ID``, ``STATUS`` or a monitor register        ignored, OKAY
+write to ``MSPE_WINDOW`` in the cycle a beat is counted  the beat counts in the old window with the old W
+write to ``MSPE_WINDOW`` with every strobe low           the window in progress still restarts
+access to an unlisted address                            ``PSLVERR``, nothing changes
+APPLY, and no frame start ever follows                   stays pending, CANCEL withdraws it
+two frame-start bits in one beat                         only the lowest lane acts
+======================================================== ==================================================
 
-The ``CTRL`` action bits act only when ``PSTRB[0]`` is high.
+The ``CTRL`` action bits act only when ``PSTRB[0]`` is high. A reset (``rst_ni``) returns everything to its
+reset value, including the registers. RESTART is the only other way to clear state, and it clears only the
+estimator state listed under "Restart".

@@ -10,38 +10,38 @@ also have unit testbenches in ``dv/unit/`` whose vectors are computed from the s
 Top-level cases
 ---------------
 
-===================== ================================================================ ===================
-Case                  What it shows                                                    Sink
-===================== ================================================================ ===================
-noise_free_qpsk       noise-free QPSK leaves error-free and bit-exact, latency fixed   always, latency
-random_qpsk_q9        QPSK at Q = 9 dB with phase noise, bit-exact against the model   always
-gaps_0_to_4           idle gaps of 0 to 4 cycles around the near limit                 always
-gaps_stalled          the same stimulus with stalls inside the gaps, same output       gap_stall
-backpressure_random   random ``out_ready``                                             random
-wait_valid_sink       a demapper that raises ready only after valid                    wait_valid
-reset_mid_traffic     reset with beats in flight, a beat and an APB access in the      always
-                      first cycle after reset
-all_zero              all-zero input for many beats                                    always
-negative_axis_crossing the unwrapped phase crosses the negative real axis between      always
-                      lane 47 and lane 0
-frame_starts          frame starts in several lanes, a disagreeing one at lane 8       always
-                      (pilots at lanes 0, 8 and 40), two in one beat, spacing 64
-apply_rules           APPLY while unsynchronized, APPLY without frame start, CANCEL,   always
-                      PSLVERR cases, PSTRB
-lag_sweep             D of 0, 4 and 16, β, D and U shift switched at lanes 33 and 20  always
-diff_qpsk             differential decoding of precoded QPSK                           always
-qam16_basic           16QAM, noise-free and at a moderate SNR                          always
-mode_switch           QPSK to 16QAM and back at frame starts in lanes 0, 1 and 20,     always
-                      with new β, D and U shift at the same frame start
-regs_new              reset values, readback, PSTRB and PSLVERR of the 16QAM,          always
-                      frequency-loop and signal registers
-freq_loop_acquire     loop pull-in from Δ = 0 at 0.6 Rs/8                              always
-freq_loop_edge        offset at 0.98 Rs/8 from Δ = 0 and from a loaded Δ near the edge  always
-freq_loop_gaps_a/b/c  one stimulus under three gap patterns, identical expected output always
-freq_loop_backpressure the same stimulus under random backpressure, same output       random
-freq_loop_zero_input  all-zero input for many beats with the loop on: Δ held, no       always
-                      slips, output recovers
-===================== ================================================================ ===================
+====================== ==================================================================== ===============
+Case                   What it shows                                                        Sink
+====================== ==================================================================== ===============
+noise_free_qpsk        noise-free QPSK leaves error-free and bit-exact, latency fixed       always, latency
+random_qpsk_q9         QPSK at Q = 9 dB with phase noise, bit-exact against the model       always
+gaps_0_to_4            idle gaps of 0 to 4 cycles around the near limit                     always
+gaps_stalled           the same stimulus with stalls inside the gaps, same output           gap_stall
+backpressure_random    random ``out_ready``                                                 random
+wait_valid_sink        a demapper that raises ready only after valid                        wait_valid
+reset_mid_traffic      reset with beats in flight, a beat and an APB access in the          always
+                       first cycle after reset
+all_zero               all-zero input for many beats                                        always
+negative_axis_crossing the unwrapped phase crosses the negative real axis between           always
+                       lane 47 and lane 0
+frame_starts           frame starts in several lanes, a disagreeing one at lane 8           always
+                       (pilots at lanes 0, 8 and 40), two in one beat, spacing 64
+apply_rules            APPLY while unsynchronized, APPLY without frame start, CANCEL,       always
+                       PSLVERR cases, PSTRB
+lag_sweep              D of 0, 4 and 16, β, D and U shift switched at lanes 33 and 20       always
+diff_qpsk              differential decoding of precoded QPSK                               always
+qam16_basic            16QAM, noise-free and at a moderate SNR                              always
+mode_switch            QPSK to 16QAM and back at frame starts in lanes 0, 1 and 20,         always
+                       with new β, D and U shift at the same frame start
+regs_new               reset values, readback, PSTRB and PSLVERR of the 16QAM,              always
+                       frequency-loop and signal registers
+freq_loop_acquire      loop pull-in from Δ = 0 at 0.6 Rs/8                                  always
+freq_loop_edge         offset at 0.98 Rs/8 from Δ = 0 and from a loaded Δ near the edge     always
+freq_loop_gaps_a/b/c   one stimulus under three gap patterns, identical expected output     always
+freq_loop_backpressure the same stimulus under random backpressure, same output             random
+freq_loop_zero_input   all-zero input for many beats with the loop on: Δ held, no           always
+                       slips, output recovers
+====================== ==================================================================== ===============
 
 The model refuses to write the four ``freq_loop_gaps``/``backpressure`` cases unless their expected files
 are identical, so a pass of all four shows that gaps and stalls do not change the output.
@@ -53,37 +53,66 @@ These cases are bit-exact like the others, and in addition ``dv/model/check_targ
 of the specification on the beats the RTL delivered (``received.txt``). ``make test`` records each as
 ``top/<case>/target`` and prints its table into the check's log.
 
-=========================== ====================================================================================
-Case                        Target
-=========================== ====================================================================================
-target_accuracy_lw0 .. lw16 QPSK at Q = 9 dB, linewidth times symbol time 0, 4e-4, 8e-4, 1.2e-3 and 1.6e-3, D 16,
-                            8,000 beats: the RTL's BER-derived Q within 0.3 dB of the float64 model, and bursts
-                            of 11 or more bit errors equal to the bit-true model's
-target_slips_p32            200 common slips of 1, 2 and 3 quarter turns at Q = 9 dB, P 32, D 16: each
-                            corrected and flagged within P + D symbols
-target_slips_p64            100 more at P 64, D 8
-target_pol_start_{x,y}{1,2,3} X or Y alone offset from the first symbol: corrected at the second pilot, the other
-                            polarization never wrong
-target_pol_mid              six single-polarization offsets mid-stream, under the same rule
-target_qam16_accuracy_lw0   16QAM at Q = 5.72 dB on the inner-ring scale (BER 2e-2 with a known phase),
-.. lw16                     linewidth times symbol time 0 to 1.6e-3, D 16, β from eq. (12), 4,000 beats: RTL Q
-                            within 0.3 dB of the float64 model, bursts equal to the bit-true model's
-target_qam16_diff           differential 16QAM at linewidth 1e-4: within 0.3 dB of the float64 model and
-                            within a factor of two of the known-phase differential BER
-target_diff_qpsk_coherent   QPSK at Q = 9 dB, zero linewidth, plain data: within 0.3 dB of the float64 model,
-                            and the reference for the next case
-target_diff_qpsk_ratio      the same bits and noise, precoded and differentially decoded: BER ratio to the
-                            coherent run within 2 plus or minus four standard deviations of the error counts
-target_freq_acquire_*       offsets of plus and minus 0.3, 0.6, 0.9 and 0.98 Rs/8 from Δ = 0, two from a Δ loaded
-                            at the far edge, one at GAIN 2: from beat 40/μ on, right quadrant from the second
-                            pilot past it and BER at most twice the known-phase figure
-=========================== ====================================================================================
+============================== ======================================================================================
+Case                           Target
+============================== ======================================================================================
+target_accuracy_lw0 .. lw16    QPSK at Q = 9 dB, linewidth times symbol time 0, 4e-4, 8e-4, 1.2e-3 and 1.6e-3, D 16,
+                               8,000 beats: the RTL's BER-derived Q within 0.3 dB of the float64 model, and bursts
+                               of 11 or more bit errors equal to the bit-true model's
+target_slips_p32               200 common slips of 1, 2 and 3 quarter turns at Q = 9 dB, P 32, D 16: each
+                               corrected and flagged within P + D symbols
+target_slips_p64               100 more at P 64, D 8
+target_pol_start_{x,y}{1,2,3}  X or Y alone offset from the first symbol: corrected at the second pilot, the other
+                               polarization never wrong
+target_pol_mid                 six single-polarization offsets mid-stream, under the same rule
+target_qam16_accuracy_lw0      16QAM at Q = 5.72 dB on the inner-ring scale (BER 2e-2 with a known phase),
+.. lw16                        linewidth times symbol time 0 to 1.6e-3, D 16, β from eq. (12), 4,000 beats: RTL Q
+                               within 0.3 dB of the float64 model, bursts equal to the bit-true model's
+target_qam16_diff              differential 16QAM at linewidth 1e-4: within 0.3 dB of the float64 model and
+                               within a factor of two of the known-phase differential BER
+target_diff_qpsk_coherent      QPSK at Q = 9 dB, zero linewidth, plain data: within 0.3 dB of the float64 model,
+                               and the reference for the next case
+target_diff_qpsk_ratio         the same bits and noise, precoded and differentially decoded: BER ratio to the
+                               coherent run within 2 plus or minus four standard deviations of the error counts
+target_freq_acquire_*          offsets of plus and minus 0.3, 0.6, 0.9 and 0.98 Rs/8 from Δ = 0, two from a Δ loaded
+                               at the far edge, one at GAIN 2: from beat 40/μ on, right quadrant from the second
+                               pilot past it and BER at most twice the known-phase figure
+============================== ======================================================================================
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on three harnesses in ``formal/``. Each property is also written as
+concurrent SVA, and ``tb_cpr_fv`` runs the same harnesses for 200,000 random cycles in the simulator.
+
+================================ ================================================================ ===========
+Harness                          Property                                                         Result
+================================ ================================================================ ===========
+``cpr_stream_order`` (4 lanes,   beats leave in order, each exactly once, lane k at lane k, with  unbounded
+ingress, 3-stage delay, output   any input gaps, any ``out_ready`` and reset mid-traffic; every   (abc pdr)
+buffer, the top's stall rule)    push is taken; with ``out_ready`` high no more than 4 cycles
+                                 pass without a delivery
+``cpr_slip`` (12 and 48 lanes)   a quadrant changes only at a lane with a valid pilot slot, so at unbounded
+                                 most once per pilot; bubbles change nothing; the slip flag is    (abc pdr)
+                                 set exactly on beats whose quadrants moved
+``cpr_ingress_slots`` (48 lanes) pilot slots are packed, in rising lane order, within the beat,   unbounded
+                                 match the pilot mask, and bubbles carry none                     (abc pdr)
+================================ ================================================================ ===========
+
+The full top level was not proved. At 12 lanes a bounded run reached only 16 of the 40 steps that the first
+delivery needs in four minutes. That the stream-order result carries over to the full top rests on the
+argument that every unit stage is the same enabled shift register and the stall depends only on the output
+buffer, which is not proved.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench under Verilator with line coverage (which also counts the
+arms of every ``if``, ``case`` and ``?:``), runs every case from a random initial state and compares the
+merged totals of ``rtl/`` with the 90 percent goal. ``dv/coverage_exclusions.txt`` holds the exclusions, and
+it is empty. The test plan's cover points are not measured yet.
 
 Planned
 -------
 
-These belong to parts that are not built yet:
-
-* The monitors, the restart control and the Δ readback.
-* Formal proofs of lane order across gaps and stalls and of at most one correction per pilot interval, and
-  line and branch coverage in CI.
+* The test plan's cover points in the coverage run.
