@@ -31,7 +31,8 @@ Freq. error     cpr_freq_est differential sum, signal flag, arg, loop update (be
 Wiener filter   cpr_wiener   forward and backward scans, the beat loop, look-ahead window          16
 Unwrap          cpr_unwrap   arg by CORDIC, cycle count, phase estimate, pilot judgement           11
 Derotation      cpr_derot    complex multiply, quadrants, slicers, differential decoding, buffer   4
-Registers       cpr_regs     APB4 slave, shadow settings, APPLY                                    off path
+Registers       cpr_regs     APB4 slave, shadow settings, APPLY, RESTART                           off path
+Monitors        cpr_monitors slip and pilot-error counters, residual pilot error window            off path
 =============== ============ ===================================================================== =======
 
 The pipeline advances as a whole under one enable. The stall register is replicated once per unit and once

@@ -36,15 +36,16 @@ The design is described in `doc/design.rst`, the ports and registers in `doc/int
   quadrants, up to three pilots a beat.
 - Optional differential decoding of the quadrant bits.
 - APB4 registers with shadowing, APPLY at a frame start, CANCEL, and APPLY while unsynchronized.
+- RESTART, which clears the estimator state at a beat boundary and loads the applied Δ without stopping
+  the stream.
+- Monitors: saturating slip and pilot-error counters, the residual pilot error over a programmable window
+  (mean squared phase error as a ratio of two sums), Δ readback, and signal presence in STATUS.
 - A 12-lane build (`cpr_top_layout`) from the same configuration struct.
-
-The monitors (slip and pilot-error counters, mean squared phase error, Δ readback) and the restart control
-are not built yet.
 
 ## Running the checks
 
-`make ci` is the test command. It runs lint, elaboration, the simulation tests and the mutants, and closes
-with a line `N passed, M failed`. CI runs it through `.ci/run`, which first installs the Debian and Python
+`make ci` is the test command. It runs lint, elaboration, the simulation tests, coverage, the formal proofs
+and the mutants, and closes with a line `N passed, M failed`. CI runs it through `.ci/run`, which first installs the Debian and Python
 packages it needs.
 
 | Target | What it runs |
@@ -53,6 +54,8 @@ packages it needs.
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | model self-test, unit testbenches, every top-level case under the simulator and the target checks |
 | `make test-verilator` | the top-level cases under Verilator, from a random initial state |
+| `make coverage` | the top-level cases under Verilator from a random initial state, with line and branch coverage of `rtl/` against 90 percent |
+| `make formal` | SymbiYosys proofs of stream order and of the pilot judgement, and a simulation of the same harnesses |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` on copies of the RTL |
 | `make synth` | synthesis of the full 48-lane build at the slow corner, area per unit, slack and filter multiplies (outside CI) |
 | `make format-check` | Verible formatting of `rtl/` and `dv/` (outside CI) |
@@ -72,6 +75,9 @@ but does not fail the run. The team tools, their versions and which step each ru
 | Single-polarization offsets of 1, 2, 3 | corrected at the second pilot | 9 of 12 (known issue) | `make test` (`target_pol_*`) |
 | Standard-cell area | under 0.45 mm2 | 0.218 mm2 (filter 0.100) | `make synth` |
 | Filter multiplies | at most 10 per symbol per polarization | 7.06 (678 a beat, 14.1 per lane for both polarizations) | `make synth` |
+| Line and branch coverage of `rtl/` | 90 percent each | 97.6 percent of lines, 96.4 percent of branches, no exclusions | `make coverage` |
+| Formal proofs | lane order, nothing lost or duplicated, at most one correction per pilot | all unbounded proofs pass at 4 lanes (stream) and 12 and 48 lanes (pilot judgement) | `make formal` |
+| Mutants | every deliberate test bug caught, at most two waived | 33 of 34 caught, 1 waived as equivalent (`wiener.1.1`, reason in the table) | `make mutants` |
 | Clock, slow corner | 360 MHz | +71 ps worst slack with synthesis's placement estimate, -332 ps with ideal clocks and no buffering | `make synth` |
 
 The per-unit area of `make synth` is: filter 0.100, modulation removal 0.023, unwrap 0.022, derotation
@@ -89,4 +95,6 @@ The per-unit area of `make synth` is: filter 0.100, modulation removal 0.023, un
 - With ideal clocks and no buffer repair the synthesized netlist misses 360 MHz by 332 ps in the filter's
   beat loop and by 280 ps in the two-iteration CORDIC stages. Synthesis's placement estimate meets it. The
   layout run that would settle this is not built yet.
-- The monitors, the restart control and the Δ readback register are not built yet.
+- The full top level is not proved formally. The proofs cover a 4-lane stream skeleton and the pilot
+  judgement, and the step from the skeleton to the full top is an argument, not a proof.
+- The test plan's cover points are not measured, and the place-and-route run (`make pnr`) is not built.
