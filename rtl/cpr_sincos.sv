@@ -32,7 +32,7 @@ module cpr_sincos
   );
 
   assign near_signed = signed'({1'b0, near_value});
-  assign far_signed = signed'({1'b0, far_value});
+  assign far_signed  = signed'({1'b0, far_value});
 
   // Quadrant symmetry
   always_comb begin
