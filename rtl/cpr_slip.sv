@@ -103,8 +103,7 @@ module cpr_slip
   logic [1:0] judged_pilots_d;
   logic [1:0] slip_pilots_d;
   logic [2:0] pilot_errors_d;
-  residual_t residual_num_d;
-  residual_t residual_den_d;
+  logic [Slots-1:0][1:0] parity_d;
   quadrant_t [Lanes-1:0] quadrant_x_d;
   quadrant_t [Lanes-1:0] quadrant_y_d;
   quadrant_t [Lanes-1:0] quadrant_x_q;
@@ -115,8 +114,9 @@ module cpr_slip
   logic [1:0] judged_pilots_q;
   logic [1:0] slip_pilots_q;
   logic [2:0] pilot_errors_q;
-  residual_t residual_num_q;
-  residual_t residual_den_q;
+  logic [Slots-1:0] judged_q;
+  logic [Slots-1:0][1:0] parity_q;
+  residual_t [Slots-1:0][ParityPairs-1:0] candidate_q;
 
   // Per-pilot precomputation
   for (genvar s = 0; s < Slots; s++) begin : g_view
@@ -261,17 +261,23 @@ module cpr_slip
     judged_pilots_d = '0;
     slip_pilots_d   = '0;
     pilot_errors_d  = '0;
-    residual_num_d  = '0;
-    residual_den_d  = '0;
     for (int unsigned s = 0; s < Slots; s++) begin
-      logic [1:0] parity;
-      parity = {state_after[s].x[0], state_after[s].y[0]};
+      parity_d[s] = {state_after[s].x[0], state_after[s].y[0]};
       judged_pilots_d += 2'(slot_judged[s]);
       slip_pilots_d += 2'(slot_slip[s]);
       pilot_errors_d += 3'(slot_error_x[s]) + 3'(slot_error_y[s]);
-      if (slot_judged[s]) begin
-        residual_num_d += view[s].residual[parity];
-        residual_den_d += view[s].residual[~parity];
+    end
+  end
+
+  // The residual sums are selected and added after the output register, to keep them off the judgement
+  // loop. Their only reader is the monitor block, which has the rest of that cycle.
+  always_comb begin
+    residual_num_o = '0;
+    residual_den_o = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (judged_q[s]) begin
+        residual_num_o += candidate_q[s][parity_q[s]];
+        residual_den_o += candidate_q[s][~parity_q[s]];
       end
     end
   end
@@ -310,8 +316,8 @@ module cpr_slip
       judged_pilots_q <= '0;
       slip_pilots_q <= '0;
       pilot_errors_q <= '0;
-      residual_num_q <= '0;
-      residual_den_q <= '0;
+      judged_q <= '0;
+      parity_q <= '0;
     end else if (advance_i) begin
       quadrant_x_q <= quadrant_x_d;
       quadrant_y_q <= quadrant_y_d;
@@ -321,8 +327,16 @@ module cpr_slip
       judged_pilots_q <= judged_pilots_d;
       slip_pilots_q <= slip_pilots_d;
       pilot_errors_q <= pilot_errors_d;
-      residual_num_q <= residual_num_d;
-      residual_den_q <= residual_den_d;
+      judged_q <= slot_judged;
+      parity_q <= parity_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        candidate_q[s] <= view[s].residual;
+      end
     end
   end
 
@@ -334,8 +348,6 @@ module cpr_slip
   assign judged_pilots_o = judged_pilots_q;
   assign slip_pilots_o = slip_pilots_q;
   assign pilot_errors_o = pilot_errors_q;
-  assign residual_num_o = residual_num_q;
-  assign residual_den_o = residual_den_q;
 
   // Assertions
 `ifndef SYNTHESIS
