@@ -210,7 +210,7 @@ mutant-steps:
 # sixth of its area, so the report counts products in the word-level design instead.
 SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_SDC ?= syn/cpr.sdc
-SYNTH_KEEP := cpr_regs cpr_ingress cpr_freq* cpr_modrem cpr_wiener cpr_unwrap cpr_derot cpr_pipe
+SYNTH_KEEP := cpr_regs cpr_monitors cpr_ingress cpr_freq* cpr_modrem cpr_wiener cpr_unwrap cpr_derot cpr_pipe
 SYNTH_LANES := 48
 AREA_LIMIT_MM2 := 0.45
 FILTER_MULTIPLY_LIMIT := 10
