@@ -258,7 +258,9 @@ is too large. This holds for every symbol switch at a lane above 0, whatever the
 In 16QAM mode hard bit 2 is 1 when ``|soft re| > SLICE`` and hard bit 3 when ``|soft im| > SLICE``. Bits 1
 and 0 are the signs as for QPSK.
 
-The quadrant number of a symbol is {bit 1, bit 0 xor bit 1} of its hard decision, so the sign pairs (re, im)
+Differential decoding is the differential logical detection of Section VII, which turns a cycle slip into a
+single symbol error at the price of doubling the bit error rate. The quadrant number of a symbol is {bit 1,
+bit 0 xor bit 1} of its hard decision, so the sign pairs (re, im)
 = (+, +), (-, +), (-, -) and (+, -) give 0, 1, 2 and 3. With differential decoding, bits 1 and 0 of lane k
 are replaced by the Gray bits of the difference (q(n) - q(n - 1)) mod 4, where q(n - 1) is the quadrant of
 the previous symbol of the same polarization in accepted order, whatever its lane, beat or pilot, and the Gray
