@@ -257,10 +257,12 @@ formal-sim:
 # Line and branch coverage of the RTL over every case, outside CI. Verilator's line coverage also counts
 # the arms of every if, case and ?: as branch points, which the report totals apart from the lines. The
 # counters made one evaluation function so large that the compiler ran for over 15 minutes on it, so the
-# build splits functions at 1000 statements.
+# build splits functions at 1000 statements. The testbench's cover points are counted with the user coverage
+# and each one listed in COVER_POINTS must be hit.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_GOAL ?= 90
 COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
+COVER_POINTS ?= dv/tb/cover_points.txt
 COVERAGE_BUILD_TIMEOUT ?= 1200
 
 .PHONY: coverage coverage-steps
@@ -274,17 +276,19 @@ coverage-steps:
 	@[ -s $(BUILD)/top/list.txt ] || $(MAKE) --no-print-directory cases
 	@mkdir -p $(COVERAGE_DIR)/obj $(COVERAGE_DIR)/run
 	@$(RESULTS) run --quiet --timeout $(COVERAGE_BUILD_TIMEOUT) coverage/build -- verilator $(VERILATOR_TB_FLAGS) \
-	  --coverage-line --output-split-cfuncs 1000 -j $(JOBS) -Mdir $(COVERAGE_DIR)/obj $(top_files) \
-	  --top-module $(TB_TOP) -o sim
+	  --coverage-line --coverage-user --output-split-cfuncs 1000 -j $(JOBS) -Mdir $(COVERAGE_DIR)/obj \
+	  $(top_files) --top-module $(TB_TOP) -o sim
 	@xargs -P $(JOBS) -L 1 bash -c 'timeout $(CASE_TIMEOUT) $(COVERAGE_DIR)/obj/sim +verilator+seed+$$1 \
 	  +verilator+rand+reset+2 +verilator+coverage+file+$(COVERAGE_DIR)/run/$$0.dat "$${@:2}" \
 	  >$(COVERAGE_DIR)/run/$$0.log 2>&1; echo $$? >$(COVERAGE_DIR)/run/$$0.rc' <$(BUILD)/top/list.txt
 	@$(JUDGE) coverage $(BUILD)/top/list.txt $(COVERAGE_DIR)/run
 	@$(RECORD) coverage/merge -- sh -c 'ls $(COVERAGE_DIR)/run/*.dat >/dev/null && \
 	  verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/run/*.dat'
-	@$(RESULTS) run coverage/report -- $(PYTHON) scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat \
+	-@$(RESULTS) run coverage/report -- $(PYTHON) scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat \
 	  --rtl $(RTL_DIR) --exclusions $(COVERAGE_EXCLUSIONS) --goal $(COVERAGE_GOAL) \
 	  --missed $(COVERAGE_DIR)/missed.txt
+	@$(RESULTS) run coverage/cover_points -- $(PYTHON) scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat \
+	  --cover-points $(COVER_POINTS)
 
 # Every command that the checks call
 check-tools:

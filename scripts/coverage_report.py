@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from merged Verilator coverage data."""
+"""Line and branch coverage of the RTL, or the testbench cover points, from merged Verilator data."""
 import argparse
 import collections
 import pathlib
@@ -9,6 +9,8 @@ HEADER = "# SystemC::Coverage-3"
 # Every point stands for the source lines of its span. Points other than plain blocks are the arms of an
 # if, case or ?: and count as branches.
 PLAIN_BLOCKS = {"block"}
+# Functional points: cover properties and covergroup bins
+COVER_TYPES = {"user", "covergroup"}
 
 
 class DataError(Exception):
@@ -82,6 +84,62 @@ def read_exclusions(path):
     return exclusions
 
 
+def read_cover_list(path):
+    """Rows 'NAME reason'; every name once, every row with a reason."""
+    if not path.is_file():
+        raise DataError(f"{path}: no cover point list")
+    names = {}
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        if not reason.strip():
+            raise DataError(f"{path}:{number}: expected 'NAME reason'")
+        if name in names:
+            raise DataError(f"{path}:{number}: {name} listed twice")
+        names[name] = reason.strip()
+    if not names:
+        raise DataError(f"{path}: lists no cover point")
+    return names
+
+
+def cover_name(fields):
+    """A cover property is named by its label, a covergroup bin by its path."""
+    if fields["t"] == "user":
+        return fields.get("o", "")
+    return fields.get("h", "")
+
+
+def report_cover_points(points, rtl, path):
+    """Hit count of every listed point; the testbench's own points must all be listed."""
+    required = read_cover_list(path)
+    rtl_files = {p.name for p in rtl.glob("*.sv")}
+    hits = collections.defaultdict(int)
+    for fields, count in points:
+        if fields["t"] not in COVER_TYPES or pathlib.PurePath(fields["f"]).name in rtl_files:
+            continue
+        hits[cover_name(fields)] += count
+
+    width = max(len(name) for name in required)
+    print(f"{'cover point':<{width}} {'hits':>10}")
+    missed = []
+    for name in required:
+        if name not in hits:
+            print(f"{name:<{width}} {'absent':>10}  missed")
+            missed.append(name)
+        elif hits[name] == 0:
+            print(f"{name:<{width}} {0:>10}  missed")
+            missed.append(name)
+        else:
+            print(f"{name:<{width}} {hits[name]:>10}  hit")
+    unlisted = sorted(set(hits) - set(required))
+    for name in unlisted:
+        print(f"coverage: cover point {name} is not in {path}")
+    print(f"cover points: {len(required) - len(missed)} of {len(required)} hit")
+    return 0 if not missed and not unlisted else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("data", type=pathlib.Path, help="merged coverage.dat")
@@ -89,10 +147,14 @@ def main():
     parser.add_argument("--exclusions", type=pathlib.Path)
     parser.add_argument("--goal", type=float, default=90.0, help="percent, for lines and for branches")
     parser.add_argument("--missed", type=pathlib.Path, help="write the missed lines and branches here")
+    parser.add_argument("--cover-points", type=pathlib.Path,
+                        help="report the testbench cover points listed here instead of lines and branches")
     args = parser.parse_args()
 
     try:
         points = read_points(args.data)
+        if args.cover_points:
+            return report_cover_points(points, args.rtl, args.cover_points)
         exclusions = read_exclusions(args.exclusions)
     except (DataError, UnicodeDecodeError, ValueError) as error:
         print(f"coverage: {error}")

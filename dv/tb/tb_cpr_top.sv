@@ -123,6 +123,25 @@ module tb_cpr_top;
       .reason_o       (scoreboard_reason)
   );
 
+  cpr_tb_cover #(
+      .in_beat_t (in_beat_t),
+      .out_beat_t(out_beat_t),
+      .apb_req_t (apb_req_t),
+      .apb_resp_t(apb_resp_t),
+      .Lanes     (Lanes)
+  ) u_cover (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .in_valid_i (in_valid),
+      .in_ready_i (in_ready),
+      .in_beat_i  (in_beat),
+      .out_valid_i(out_valid),
+      .out_ready_i(out_ready),
+      .out_beat_i (out_beat),
+      .apb_req_i  (apb_req),
+      .apb_resp_i (apb_resp)
+  );
+
   // Verdict, printed once
   task automatic finish(input bit passed, input string reason);
     if (finished) return;
