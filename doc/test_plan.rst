@@ -110,9 +110,11 @@ Coverage
 ``make coverage`` builds the top-level testbench under Verilator with line coverage (which also counts the
 arms of every ``if``, ``case`` and ``?:``), runs every case from a random initial state and compares the
 merged totals of ``rtl/`` with the 90 percent goal. ``dv/coverage_exclusions.txt`` holds the exclusions, and
-it is empty. The test plan's cover points are not measured yet.
+it is empty. The same run counts the testbench's cover points, which watch only the top's ports: idle gaps of
+0 to 4 or more cycles, a stall inside an input gap, a full output buffer, a demapper waiting for valid,
+frame starts in lane 0, a middle lane, the last lane and twice in a beat, beats with 0 to 3 pilots, the slip
+and pilot-error flags, 16QAM outer decisions, and the APB and reset cases. ``dv/tb/cover_points.txt`` lists
+each with its reason and the cases that hit it, and the run fails if one is missed.
 
-Planned
--------
-
-* The test plan's cover points in the coverage run.
+The reset points come only from ``reset_mid_traffic`` and ``restart_mid_traffic``, and no APB access is
+under way while ``rst_ni`` itself is low, so an access held through the reset pulse itself is not covered.

@@ -78,7 +78,7 @@ but does not fail the run. The team tools, their versions and which step each ru
 | Single-polarization offsets of 1, 2, 3 | corrected at the second pilot | 9 of 12 (known issue) | `make test` (`target_pol_*`) |
 | Standard-cell area | under 0.45 mm2 | 0.220 mm2 (filter 0.101), 1.52 million cells | `make synth` |
 | Filter multiplies | at most 10 per symbol per polarization | 7.06 (678 a beat, 14.1 per lane for both polarizations) | `make synth` |
-| Line and branch coverage of `rtl/` | 90 percent each | 97.6 percent of lines, 96.4 percent of branches, no exclusions | `make coverage` |
+| Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.6 percent of lines, 96.4 percent of branches, no exclusions, 29 of 29 cover points | `make coverage` |
 | Formal proofs | lane order, nothing lost or duplicated, at most one correction per pilot | all unbounded proofs pass at 4 lanes (stream) and 12 and 48 lanes (pilot judgement) | `make formal` |
 | Mutants | every deliberate test bug caught, at most two waived | 33 of 34 caught, 1 waived as equivalent (`wiener.1.1`, reason in the table) | `make mutants` |
 | Clock, slow corner | 360 MHz | +62 ps worst slack with synthesis's placement estimate, -240 ps with ideal clocks and no buffer repair | `make synth` |
@@ -102,4 +102,5 @@ derotation 0.021, symbol delay lines 0.026, frequency derotator 0.016, frequency
   iteration would cost latency that the 40-cycle limit leaves only two cycles for.
 - The full top level is not proved formally. The proofs cover a 4-lane stream skeleton and the pilot
   judgement, and the step from the skeleton to the full top is an argument, not a proof.
-- The test plan's cover points are not measured, and the place-and-route run (`make pnr`) is not built.
+- The place-and-route run (`make pnr`), equivalence of a routed netlist and gate-level simulation are not
+  built.
