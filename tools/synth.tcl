@@ -64,7 +64,8 @@ report_worst_slack -digits 1 > $out/worst_slack.rpt
 report_tns -digits 1 > $out/tns.rpt
 report_design_area > $out/design_area.rpt
 report_cell_usage > $out/cell_usage.rpt
-report_checks -path_count 500 -format end -digits 1 > $out/endpoints.rpt
+# Every endpoint, so that the report can give each unit's worst slack
+report_checks -path_count 1000000 -format end -digits 1 > $out/endpoints.rpt
 report_checks -path_count 3 -digits 1 > $out/paths.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 report_check_types > $out/check_types.rpt
