@@ -238,6 +238,18 @@ def distinct_paths(paths, count):
     return chosen
 
 
+def unit_slacks(paths):
+    """Worst slack, count of failing endpoints and worst path of each top-level instance."""
+    units = {}
+    for slack, start, end in paths:
+        unit = end.split("/", 1)[0] if "/" in end else "top level"
+        worst, failing, worst_start, worst_end = units.get(unit, (slack, 0, start, end))
+        if slack < worst:
+            worst, worst_start, worst_end = slack, start, end
+        units[unit] = (worst, failing + (slack < 0), worst_start, worst_end)
+    return units
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", type=Path, required=True, help="folder of the run")
@@ -328,6 +340,9 @@ def main():
     lines.append("  worst paths before repair, one per pair of words (slack ps, start -> end):")
     for slack, start, end in distinct_paths(endpoints, PATH_LINES):
         lines.append(f"    {slack:8.1f}  {start} -> {end}")
+    lines.append("  worst slack before repair per unit of the endpoint (ps, failing endpoints, worst path):")
+    for unit, (slack, failing, start, end) in sorted(unit_slacks(endpoints).items(), key=lambda item: item[1][0]):
+        lines.append(f"    {unit:<18} {slack:8.1f} {failing:7d}  {start} -> {end}")
     lines.append("")
     lines.append("Real multiplies (products of two signals in the word-level design)")
     for name, module, _ in sorted(rows, key=lambda row: -products[row[0]]):
