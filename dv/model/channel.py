@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-LANES = 48
+from cpr_model import LANES
 PILOT_DEPTH = 64
 AMPLITUDE = 45.0  # per-axis amplitude of a noise-free symbol, in input LSB
 

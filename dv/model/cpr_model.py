@@ -1,16 +1,24 @@
 """Transaction-level reference model of the Alterf-CPR engine, bit-true and float64."""
 import math
+import os
 from dataclasses import dataclass
 
 import numpy as np
 
-LANES = 48
-D_MAX = 16
+# Lanes and largest filter lag of each shipped build, picked by CPR_BUILD in the environment
+BUILDS = {"full": (48, 16), "layout": (12, 11)}
+BUILD = os.environ.get("CPR_BUILD", "full")
+if BUILD not in BUILDS:
+    raise ValueError(f"CPR_BUILD={BUILD} is not one of {', '.join(BUILDS)}")
+LANES, D_MAX = BUILDS[BUILD]
 GAP_SLACK = 2
 LATENCY = 38
 HEAD = D_MAX + 1
 PILOT_DEPTH = 64
 BETA_DEPTH = LANES
+# Hex digits of the packed beat fields above the symbols
+IN_TOP_DIGITS = -(-LANES // 4)
+OUT_TOP_DIGITS = -(-(3 + 2 * LANES) // 4)
 
 ID_VALUE = 0x4350_5201
 ADDR_ID = 0x000
@@ -1277,13 +1285,13 @@ def pack_in_beat(x, y, frame_start):
     def lanes_hex(sym):
         data = (np.asarray(sym, dtype=np.int64)[::-1] & 0xFF).astype(np.uint8)
         return data.tobytes().hex()
-    return f"{frame_start:012x}" + lanes_hex(y) + lanes_hex(x)
+    return f"{frame_start:0{IN_TOP_DIGITS}x}" + lanes_hex(y) + lanes_hex(x)
 
 
 def unpack_in_beat(text):
     text = text.strip()
-    frame_start = int(text[:12], 16)
-    raw = np.frombuffer(bytes.fromhex(text[12:]), dtype=np.uint8).astype(np.int64)
+    frame_start = int(text[:IN_TOP_DIGITS], 16)
+    raw = np.frombuffer(bytes.fromhex(text[IN_TOP_DIGITS:]), dtype=np.uint8).astype(np.int64)
     raw = np.where(raw >= 128, raw - 256, raw).reshape(2, LANES, 2)
     y = raw[0, ::-1]
     x = raw[1, ::-1]
@@ -1303,15 +1311,15 @@ def pack_out_beats(out):
             "".join(f"{v:x}" for v in out["hard_x"][m][::-1])
         soft = (out["soft_y"][m][::-1] & 0xFF).astype(np.uint8).tobytes().hex() + \
             (out["soft_x"][m][::-1] & 0xFF).astype(np.uint8).tobytes().hex()
-        lines.append(f"{top:025x}" + hard + soft)
+        lines.append(f"{top:0{OUT_TOP_DIGITS}x}" + hard + soft)
     return lines
 
 
 def unpack_out_beat(text):
     text = text.strip()
-    top = int(text[:25], 16)
-    hard = text[25:25 + 2 * LANES]
-    soft = np.frombuffer(bytes.fromhex(text[25 + 2 * LANES:]), dtype=np.uint8).astype(np.int64)
+    top = int(text[:OUT_TOP_DIGITS], 16)
+    hard = text[OUT_TOP_DIGITS:OUT_TOP_DIGITS + 2 * LANES]
+    soft = np.frombuffer(bytes.fromhex(text[OUT_TOP_DIGITS + 2 * LANES:]), dtype=np.uint8).astype(np.int64)
     soft = np.where(soft >= 128, soft - 256, soft).reshape(2, LANES, 2)
     return {
         "slip": (top >> (2 + 2 * LANES)) & 1,

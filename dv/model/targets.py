@@ -9,7 +9,7 @@ import sys
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import make_cases as mc  # noqa: E402
 
-LANES = 48
+LANES = mc.cm.LANES
 Q_DB = 9
 GAPS = [0] * 13 + [1]
 
