@@ -1,15 +1,21 @@
-// Top-level testbench of cpr_top, driven by one case folder
+// Top-level testbench of cpr_top, or of cpr_top_layout with CPR_TB_LAYOUT, driven by one case folder
 module tb_cpr_top;
 
   import cpr_pkg::*;
   import cpr_tb_pkg::*;
 
+`ifdef CPR_TB_LAYOUT
+  typedef cpr_beat_pkg::in_beat_layout_t in_beat_t;
+  typedef cpr_beat_pkg::out_beat_layout_t out_beat_t;
+  localparam int unsigned Lanes = CPR_CFG_LAYOUT.lanes;
+`else
   typedef cpr_beat_pkg::in_beat_t in_beat_t;
   typedef cpr_beat_pkg::out_beat_t out_beat_t;
+  localparam int unsigned Lanes = CPR_CFG_DEFAULT.lanes;
+`endif
   typedef cpr_beat_pkg::apb_req_t apb_req_t;
   typedef cpr_beat_pkg::apb_resp_t apb_resp_t;
 
-  localparam int unsigned Lanes = CPR_CFG_DEFAULT.lanes;
   localparam int unsigned ResetSyncEdges = 3;
   localparam int unsigned DrainCycles = Latency + 8;
 
@@ -56,6 +62,20 @@ module tb_cpr_top;
   int unsigned waited;
   int unsigned in_flight;
 
+`ifdef CPR_TB_LAYOUT
+  cpr_top_layout dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .in_valid_i (in_valid),
+      .in_ready_o (in_ready),
+      .in_beat_i  (in_beat),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_beat_o (out_beat),
+      .apb_req_i  (apb_req),
+      .apb_resp_o (apb_resp)
+  );
+`else
   cpr_top dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -68,6 +88,7 @@ module tb_cpr_top;
       .apb_req_i  (apb_req),
       .apb_resp_o (apb_resp)
   );
+`endif
 
   cpr_tb_stream_source #(
       .in_beat_t (in_beat_t),
@@ -304,6 +325,37 @@ module tb_cpr_top;
 
   assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid && !apb_resp.pready)
   else finish(1'b0, "a ready or valid output high in reset");
+
+  // The flip-flops may start at X, as they do in a gate-level run, so a control register without a reset
+  // shows here as an unknown output. The flags of the output beat are only checked while it is presented
+  // (above), because the output register belongs to the datapath, which has no reset.
+  logic [2*Lanes+2:0] out_flags;
+  assign out_flags = {
+    out_beat.slip,
+    out_beat.pilot_error_y,
+    out_beat.pilot_error_x,
+    out_beat.pilot_mask,
+    out_beat.frame_start
+  };
+  bit flags_unknown_seen;
+  initial flags_unknown_seen = 1'b0;
+
+  assert property (@(posedge clk) started && rst_n === 1'b1 |-> !$isunknown(
+      {in_ready, out_valid, apb_resp.pready, apb_resp.pslverr}
+  ))
+  else
+    finish(1'b0, $sformatf("a control output unknown %0d cycles after release", cycles_out_of_reset
+           ));
+
+  always @(posedge clk) begin
+    if (started && rst_n === 1'b1 && out_valid === 1'b0 && $isunknown(
+            out_flags
+        ) && !flags_unknown_seen) begin
+      flags_unknown_seen = 1'b1;
+      $display("tb: output flags unknown while out_valid_o is low, %0d cycles after release",
+               cycles_out_of_reset);
+    end
+  end
 
   // Watchdog: waiting is counted while a beat, a register access or a delivery is outstanding
   always @(posedge clk) begin
