@@ -1,5 +1,5 @@
 # gatesyn script: one build at one corner, with the named modules kept for the area report.
-# Words: top=NAME files=LIST sdc=FILE out=DIR threads=N libs={..} dont_use={..} keep={..}
+# Words: top=NAME files=LIST sdc=FILE out=DIR threads=N libs={..} dont_use={..} keep={..} [stages=DIR]
 
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
@@ -53,10 +53,15 @@ foreach module $option(keep) {
 }
 read_sdc $option(sdc)
 
-# The design after the word-level steps names every product that synthesis builds
+# The design after the word-level steps names every product that synthesis builds. The stages folder
+# guides the equivalence checker and leaves the netlist as it is.
 set out $option(out)
 file mkdir $out
-synthesize -dump wopt=$out/words.v
+if {[info exists option(stages)] && $option(stages) ne ""} {
+  synthesize -dump wopt=$out/words.v -stages $option(stages)
+} else {
+  synthesize -dump wopt=$out/words.v
+}
 
 # Reports, one file each, for the report script
 report_results > $out/results.rpt

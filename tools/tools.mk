@@ -22,9 +22,9 @@ SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,asap7sc7p5t_SEQ_RVT_SS_nldm_220123.l
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS ?= $(JOBS)
-# $(call synth_run,TOP,FILE LIST,SDC,OUT,KEPT MODULES): netlist and reports in OUT, log on standard output
+# $(call synth_run,TOP,FILE LIST,SDC,OUT,KEPT MODULES[,STAGES]): netlist and reports in OUT, log on standard output
 synth_run = $(SYNTH) tools/synth.tcl top=$(1) files=$(2) sdc=$(3) out=$(4) threads=$(SYNTH_THREADS) \
-  "libs=$(SYNTH_LIBS)" "dont_use=$(SYNTH_DONT_USE)" "keep=$(5)"
+  "libs=$(SYNTH_LIBS)" "dont_use=$(SYNTH_DONT_USE)" "keep=$(5)" $(if $(6),stages=$(6))
 
 # Router and equivalence checker
 PNR := laypnr
@@ -32,3 +32,17 @@ EQUIV := eqcheck
 
 # Commands that must be installed
 TOOL_COMMANDS := $(SIM) $(SYNTH)
+
+# Gate-level simulation: the platform's RVT cell models with their timing off, so every flip-flop starts at X
+GLS_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
+# $(call gls_batch,OUT,LIST,FILE LIST OPTIONS,TOP): as sim_batch, with the cell models as a library
+gls_batch = $(call sim_batch,$(1),$(2),-nospecify $(addprefix -v ,$(GLS_CELL_MODELS)) $(3),$(4))
+
+# Equivalence by equiv.sh, against a reference that synthesis writes from the RTL
+EQUIV_CLOCKS ?= clk_i
+EQUIV_WALL_S ?= 3600
+EQUIV_THREADS ?= $(JOBS)
+# $(call equiv_run,DIR,TOP,FILE LIST,NETLIST,STAGES): exit 0 only for a proof
+equiv_run = EQUIV_LIBS="$(SYNTH_LIBS)" EQUIV_CLOCKS="$(EQUIV_CLOCKS)" EQUIV_WALL_S=$(EQUIV_WALL_S) \
+  EQUIV_THREADS=$(EQUIV_THREADS) tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
