@@ -226,6 +226,58 @@ synth:
 	  --area-limit $(AREA_LIMIT_MM2) --multiply-limit $(FILTER_MULTIPLY_LIMIT) --out $(SYNTH_DIR)/report.txt
 	@cat $(SYNTH_DIR)/report.txt
 
+# Gate-level simulation of the 12-lane build, outside CI. The netlist takes the place of the RTL of
+# cpr_top_layout under the top-level testbench, every flip-flop starts at X, and the cases come from the
+# model's 12-lane build. The same cases run on the RTL first, so that a case that fails there is seen as such.
+# GLS_NETLIST names another netlist, such as the routed one.
+GLS_DIR ?= $(BUILD)/gls
+GLS_SYNTH_DIR ?= $(GLS_DIR)/synth
+GLS_NETLIST ?= $(GLS_SYNTH_DIR)/$(top_layout).v
+GLS_CASES ?= noise_free_qpsk reset_mid_traffic
+GLS_TIMEOUT ?= 1800
+GLS_FILES = $(GLS_NETLIST) -F dv/gls/gls.f
+GLS_RTL_FILES = +define+CPR_TB_LAYOUT -F $(list_layout) -F $(TB_LIST)
+
+.PHONY: gls gls-steps gls-synth equiv
+
+gls:
+	@rm -rf $(RESULTS_DIR)/gls $(GLS_DIR)/cases $(GLS_DIR)/rtl $(GLS_DIR)/netlist
+	-@$(MAKE) --no-print-directory gls-steps
+	@$(SUMMARY) gls
+
+gls-steps: CASE_TIMEOUT = $(GLS_TIMEOUT)
+gls-steps:
+	@$(RECORD) gls/netlist -- sh -c 'ls -l $(GLS_NETLIST) && test -s $(GLS_NETLIST)'
+	@$(RECORD) gls/make_cases -- env CPR_BUILD=layout $(PYTHON) dv/model/make_cases.py --out $(GLS_DIR)/cases \
+	  $(GLS_CASES)
+	@for name in $(GLS_CASES); do echo "$$name $(SEED) $(CASE_ARG)$(GLS_DIR)/cases/$$name"; done \
+	  >$(GLS_DIR)/list.txt
+	@$(call sim_batch,$(GLS_DIR)/rtl,$(GLS_DIR)/list.txt,$(GLS_RTL_FILES),$(TB_TOP))
+	@$(JUDGE) gls/rtl $(GLS_DIR)/list.txt $(GLS_DIR)/rtl
+	@$(call gls_batch,$(GLS_DIR)/netlist,$(GLS_DIR)/list.txt,$(GLS_FILES),$(TB_TOP))
+	@$(JUDGE) gls/netlist $(GLS_DIR)/list.txt $(GLS_DIR)/netlist
+
+# The 12-lane build synthesized as the router gets it, with the stages that guide the equivalence checker
+gls-synth:
+	@rm -rf $(GLS_SYNTH_DIR)
+	@mkdir -p $(GLS_SYNTH_DIR)
+	@start=$$(date +%s); \
+	  $(call synth_run,$(top_layout),$(list_layout),$(SYNTH_SDC),$(GLS_SYNTH_DIR),,$(GLS_SYNTH_DIR)/stages) \
+	    >$(GLS_SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(GLS_SYNTH_DIR)/synth.log; exit 1; }; \
+	  echo $$(( $$(date +%s) - start )) >$(GLS_SYNTH_DIR)/wall_seconds.txt
+
+# Equivalence of the 12-lane netlist to its RTL, outside CI. EQUIV_STAGES must come from the synthesis that
+# wrote the netlist the router started from. Only a proof passes, and a run without an answer fails.
+EQUIV_DIR ?= $(BUILD)/equiv
+EQUIV_NETLIST ?= $(GLS_NETLIST)
+EQUIV_STAGES ?= $(GLS_SYNTH_DIR)/stages
+
+equiv:
+	@rm -rf $(RESULTS_DIR)/equiv
+	-@$(RESULTS) run equiv/$(top_layout) -- $(call equiv_run,$(EQUIV_DIR)/$(top_layout),$(top_layout),\
+	  $(list_layout),$(EQUIV_NETLIST),$(EQUIV_STAGES))
+	@$(SUMMARY) equiv
+
 # Formal proofs at small sizes, and a random run of the same harnesses in the simulator, outside CI.
 # Each run is a file formal/<name>.sby and one of its tasks. An undecided proof fails.
 FORMAL_DIR := $(BUILD)/formal
