@@ -1,5 +1,5 @@
 # gatesyn script: one build at one corner, with the named modules kept for the area report.
-# Words: top=NAME files=LIST sdc=FILE out=DIR threads=N libs={..} dont_use={..} keep={..}
+# Words: top=NAME files=LIST sdc=FILE out=DIR threads=N libs={..} dont_use={..} keep={..} [stages=DIR]
 
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
@@ -53,10 +53,15 @@ foreach module $option(keep) {
 }
 read_sdc $option(sdc)
 
-# The design after the word-level steps names every product that synthesis builds
+# The design after the word-level steps names every product that synthesis builds. The stages folder
+# guides the equivalence checker and leaves the netlist as it is.
 set out $option(out)
 file mkdir $out
-synthesize -dump wopt=$out/words.v
+if {[info exists option(stages)] && $option(stages) ne ""} {
+  synthesize -dump wopt=$out/words.v -stages $option(stages)
+} else {
+  synthesize -dump wopt=$out/words.v
+}
 
 # Reports, one file each, for the report script
 report_results > $out/results.rpt
@@ -64,7 +69,8 @@ report_worst_slack -digits 1 > $out/worst_slack.rpt
 report_tns -digits 1 > $out/tns.rpt
 report_design_area > $out/design_area.rpt
 report_cell_usage > $out/cell_usage.rpt
-report_checks -path_count 500 -format end -digits 1 > $out/endpoints.rpt
+# Every endpoint, so that the report can give each unit's worst slack
+report_checks -path_count 1000000 -format end -digits 1 > $out/endpoints.rpt
 report_checks -path_count 3 -digits 1 > $out/paths.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 report_check_types > $out/check_types.rpt
