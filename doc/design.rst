@@ -186,15 +186,16 @@ to 11, with shifts being arithmetic:
 with z taken mod 2^16 and A = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5 (atan(2^-i) in units of
 2^-16 turn). The angle is φ = rnd(z, 4) mod 4096 read as a signed 12-bit value, in units of 2^-12 turn.
 
-In the unwrap unit the CORDIC folds in one stage, runs two iterations in each of the next five, and ends with
-iteration 10 and the z step of iteration 11 together with the rounding. A two-iteration stage does not wait
-for the sign of the Y between its iterations. It forms both outcomes of the second iteration directly from the
-stage's input as multi-operand sums, splitting each shift of a sum as
-floor((a + b) / 2^k) = (a >> k) + (b >> k) + c, where c is the carry out of the low k bits of a + b. One adder
-finds the sign of the middle Y in parallel, and that sign only selects. The last stage likewise forms
-z + A[11] and z - A[11], each with the rounding constant, and selects by the sign of the last Y. The result is
-exactly the one defined above. X and Y never need more than 22 bits, because the gain of about 1.65 keeps the
-vector below 1.65 * 2^19.5 < 2^21.
+The unwrap unit and the frequency error estimator use the same CORDIC hardware. It folds in one stage, which
+also flags a zero vector, runs two iterations in each of the next five, and ends with iteration 10 and the z
+step of iteration 11. A two-iteration stage does not wait for the sign of the Y between its iterations. It
+forms both outcomes of the second iteration directly from the stage's input as multi-operand sums, splitting
+each shift of a sum as floor((a + b) / 2^k) = (a >> k) + (b >> k) + c, where c is the carry out of the low k
+bits of a + b. One adder finds the sign of the middle Y in parallel, and that sign only selects. The last
+stage likewise forms z + A[11] and z - A[11], with the rounding constant where the angle is rounded, selects
+by the sign of the last Y, and gives 0 for a flagged zero vector. The result is exactly the one defined above.
+X and Y never need more than 22 bits, because the gain of about 1.65 keeps the vector below
+1.65 * 2^19.5 < 2^21.
 
 The cycle count of Section IV, eq. (18), counts crossings of the negative real axis. With d = φ(n) - φ(n-1),
 the increment is +1 when d < -2048, -1 when d > 2048 and 0 otherwise, and c(n) = (c(n-1) + increment) mod 4.
