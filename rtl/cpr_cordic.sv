@@ -1,27 +1,32 @@
-// Pipelined vectoring CORDIC for the arg of one estimate
+// Pipelined vectoring CORDIC for the arg of a 20-bit vector
 //
-// The first stage folds the vector into the right half-plane, and six more stages run two iterations
-// each. Only the angle is kept, so the last iteration updates z alone, with the rounding constant folded
-// into the same add. A zero vector has no arg and gives 0.
+// The first stage folds the vector into the right half-plane, and five more stages run two iterations
+// each. Such a stage sums both outcomes of its second iteration straight from its registered input, and the
+// sign of the middle Y, found by an adder of its own, only selects between them. Only the angle is kept, so
+// the last stage finds the sign of Y after iteration 10 and selects one of two values of z, rounded to the
+// top OutputWidth bits. A zero vector has no arg and gives 0.
 module cpr_cordic
   import cpr_pkg::*;
-(
-    input  logic                            clk_i,
-    input  logic                            advance_i,
-    input  cplx_estimate_t                  estimate_i,
-    output logic signed    [AngleWidth-1:0] angle_o
+#(
+    parameter int unsigned OutputWidth = AngleWidth
+) (
+    input  logic                             clk_i,
+    input  logic                             advance_i,
+    input  cplx_estimate_t                   estimate_i,
+    output logic signed    [OutputWidth-1:0] angle_o
 );
 
   localparam int unsigned Iterations = 12;
   localparam int unsigned IterationsPerStage = 2;
   localparam int unsigned IterationStages = Iterations / IterationsPerStage;
+  localparam int unsigned LastShift = Iterations - IterationsPerStage;
   localparam int unsigned VectorWidth = 22;
   localparam int unsigned TurnWidth = 16;
-  localparam int unsigned RoundShift = TurnWidth - AngleWidth;
+  localparam int unsigned RoundShift = TurnWidth - OutputWidth;
 
   typedef logic signed [VectorWidth-1:0] vector_t;
   typedef logic [TurnWidth-1:0] turn_t;
-  typedef logic signed [AngleWidth-1:0] angle_t;
+  typedef logic signed [OutputWidth-1:0] angle_t;
 
   typedef struct packed {
     vector_t x;
@@ -46,35 +51,36 @@ module cpr_cordic
       16'd5
   };
 
-  localparam turn_t HalfTurn = turn_t'(1) << (TurnWidth - 1);
-  localparam turn_t RoundHalf = turn_t'(1) << (RoundShift - 1);
-  localparam turn_t LastUp = Arctan[Iterations-1] + RoundHalf;
-  localparam turn_t LastDown = RoundHalf - Arctan[Iterations-1];
+  // Above 1.65 * 2^19.5, the largest component that the gain allows
+  localparam vector_t VectorLimit = vector_t'(1_250_000);
 
-  function automatic cordic_state_t iterate(cordic_state_t state, int unsigned shift);
-    cordic_state_t next;
-    vector_t x_shifted;
-    vector_t y_shifted;
-    x_shifted = state.x >>> shift;
-    y_shifted = state.y >>> shift;
-    next = state;
-    if (!state.y[VectorWidth-1]) begin
-      next.x = state.x + y_shifted;
-      next.y = state.y - x_shifted;
-      next.z = state.z + Arctan[shift];
-    end else begin
-      next.x = state.x - y_shifted;
-      next.y = state.y + x_shifted;
-      next.z = state.z - Arctan[shift];
-    end
-    return next;
+  localparam turn_t HalfTurn = turn_t'(1) << (TurnWidth - 1);
+  localparam turn_t RoundHalf = turn_t'((1 << RoundShift) >> 1);
+
+  // Rounded z steps of the last two iterations
+  localparam turn_t LastUpThenUp = Arctan[LastShift] + Arctan[LastShift+1] + RoundHalf;
+  localparam turn_t LastUpThenDown = Arctan[LastShift] - Arctan[LastShift+1] + RoundHalf;
+  localparam turn_t LastDownThenUp = Arctan[LastShift+1] - Arctan[LastShift] + RoundHalf;
+  localparam turn_t LastDownThenDown = RoundHalf - Arctan[LastShift] - Arctan[LastShift+1];
+
+  // Four vectors and two single bits, summed by two carry-save levels and one carry chain. The bits fill
+  // the empty low ends of the two carry vectors.
+  function automatic vector_t sum_four(vector_t first, vector_t second, vector_t third,
+                                       vector_t fourth, logic [1:0] bits);
+    vector_t partial_sum;
+    vector_t partial_carry;
+    vector_t majority;
+    partial_sum = first ^ second ^ third;
+    majority = (first & second) | (first & third) | (second & third);
+    partial_carry = (majority << 1) | vector_t'(bits[0]);
+    majority = (partial_sum & partial_carry) | (partial_sum & fourth) | (partial_carry & fourth);
+    partial_sum = partial_sum ^ partial_carry ^ fourth;
+    partial_carry = (majority << 1) | vector_t'(bits[1]);
+    return partial_sum + partial_carry;
   endfunction
 
   cordic_state_t start;
   cordic_state_t stage_q[IterationStages];
-  // verilator lint_off UNUSEDSIGNAL
-  turn_t turn_final;
-  // verilator lint_on UNUSEDSIGNAL
   angle_t angle_d;
   angle_t angle_q;
 
@@ -100,15 +106,76 @@ module cpr_cordic
 
   // Iterations, two a stage
   for (genvar s = 1; s < IterationStages; s++) begin : g_stage
-    localparam int unsigned First = IterationsPerStage * s - IterationsPerStage;
+    localparam int unsigned Shift = IterationsPerStage * s - IterationsPerStage;
+    localparam int unsigned NextShift = Shift + 1;
 
+    // Both z steps of the stage, after a first step up or down
+    localparam turn_t UpThenUp = Arctan[Shift] + Arctan[NextShift];
+    localparam turn_t UpThenDown = Arctan[Shift] - Arctan[NextShift];
+    localparam turn_t DownThenUp = Arctan[NextShift] - Arctan[Shift];
+    localparam turn_t DownThenDown = turn_t'(0) - UpThenUp;
+
+    cordic_state_t current;
+    cordic_state_t after_up;
+    cordic_state_t after_down;
     cordic_state_t stage_d;
+    logic y_negative;
+    logic middle_negative;
+    vector_t x_addend;
+    vector_t y_addend;
+    logic x_carry;
+    logic y_carry;
+    vector_t x_half;
+    vector_t y_half;
+    vector_t x_addend_half;
+    vector_t y_addend_half;
+    logic x_low_carry;
+    logic y_low_carry;
+    vector_t middle_y;
+    logic [NextShift:0] x_low;
+    logic [NextShift:0] y_low;
 
+    // First iteration as x + x_addend + x_carry and y + y_addend + y_carry
     always_comb begin
-      stage_d = stage_q[s-1];
-      for (int unsigned k = 0; k < IterationsPerStage; k++) begin
-        stage_d = iterate(stage_d, First + k);
-      end
+      current = stage_q[s-1];
+      y_negative = current.y[VectorWidth-1];
+      x_addend = y_negative ? ~(current.y >>> Shift) : current.y >>> Shift;
+      y_addend = y_negative ? current.x >>> Shift : ~(current.x >>> Shift);
+      x_carry = y_negative;
+      y_carry = !y_negative;
+    end
+
+    // The middle values shifted for the second iteration, split so that no carry chain comes first
+    always_comb begin
+      x_low = {1'b0, current.x[Shift:0]} + {1'b0, x_addend[Shift:0]} + (NextShift + 1)'(x_carry);
+      y_low = {1'b0, current.y[Shift:0]} + {1'b0, y_addend[Shift:0]} + (NextShift + 1)'(y_carry);
+      x_low_carry = x_low[NextShift];
+      y_low_carry = y_low[NextShift];
+      x_half = current.x >>> NextShift;
+      y_half = current.y >>> NextShift;
+      x_addend_half = x_addend >>> NextShift;
+      y_addend_half = y_addend >>> NextShift;
+    end
+
+    // Sign of the middle Y, beside both outcomes of the second iteration
+    always_comb begin
+      middle_y = current.y + y_addend + vector_t'(y_carry);
+      middle_negative = middle_y[VectorWidth-1];
+
+      // A difference a - b is summed as ~(~a + b). Synthesis then keeps a carry chain for each outcome
+      // ahead of the select, where it would otherwise share one behind it, on the path of the sign.
+      after_up.x = sum_four(current.x, x_addend, y_half, y_addend_half, {y_low_carry, x_carry});
+      after_up.y = ~sum_four(~current.y, ~y_addend, x_half, x_addend_half, {x_low_carry, !y_carry});
+      after_up.z = current.z + (y_negative ? DownThenUp : UpThenUp);
+      after_up.zero = current.zero;
+
+      after_down.x =
+          ~sum_four(~current.x, ~x_addend, y_half, y_addend_half, {y_low_carry, !x_carry});
+      after_down.y = sum_four(current.y, y_addend, x_half, x_addend_half, {x_low_carry, y_carry});
+      after_down.z = current.z + (y_negative ? DownThenDown : UpThenDown);
+      after_down.zero = current.zero;
+
+      stage_d = middle_negative ? after_down : after_up;
     end
 
     always_ff @(posedge clk_i) begin
@@ -118,14 +185,28 @@ module cpr_cordic
     end
   end
 
-  // Last stage: one full iteration, then z alone with the rounding constant
+  // Last stage: the sign of Y after iteration 10 selects the rounded z of iteration 11
+  // verilator lint_off UNUSEDSIGNAL
+  cordic_state_t last;
+  vector_t last_y;
+  turn_t turn_up;
+  turn_t turn_down;
+  // verilator lint_on UNUSEDSIGNAL
+  logic last_negative;
+
   always_comb begin
-    // verilator lint_off UNUSEDSIGNAL
-    cordic_state_t last;
-    // verilator lint_on UNUSEDSIGNAL
-    last = iterate(stage_q[IterationStages-1], Iterations - 2);
-    turn_final = last.z + (last.y[VectorWidth-1] ? LastDown : LastUp);
-    angle_d = last.zero ? angle_t'(0) : angle_t'(turn_final[TurnWidth-1-:AngleWidth]);
+    last = stage_q[IterationStages-1];
+    last_negative = last.y[VectorWidth-1];
+    last_y = last_negative ? last.y + (last.x >>> LastShift) : last.y - (last.x >>> LastShift);
+    turn_up = last.z + (last_negative ? LastDownThenUp : LastUpThenUp);
+    turn_down = last.z + (last_negative ? LastDownThenDown : LastUpThenDown);
+    if (last.zero) begin
+      angle_d = '0;
+    end else if (last_y[VectorWidth-1]) begin
+      angle_d = angle_t'(turn_down[TurnWidth-1-:OutputWidth]);
+    end else begin
+      angle_d = angle_t'(turn_up[TurnWidth-1-:OutputWidth]);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -135,5 +216,17 @@ module cpr_cordic
   end
 
   assign angle_o = angle_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  // The split shifts are exact only while no sum wraps, so every stage keeps its headroom
+  for (genvar s = 0; s < IterationStages; s++) begin : g_assert
+    a_headroom :
+    assert property (@(posedge clk_i) $isunknown(
+        stage_q[s]
+    ) || (stage_q[s].x >= 0 && stage_q[s].x < VectorLimit && stage_q[s].y > -VectorLimit &&
+          stage_q[s].y < VectorLimit));
+  end
+`endif
 
 endmodule

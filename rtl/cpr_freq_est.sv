@@ -29,19 +29,14 @@ module cpr_freq_est #(
   localparam int unsigned StageProduct = 1;
   localparam int unsigned StageSum = 2;
   localparam int unsigned StageSignal = 3;
-  localparam int unsigned StageFold = 4;
   localparam int unsigned StageAngle = 10;
   localparam int unsigned StageUpdate = 11;
-
-  localparam int unsigned Iterations = 12;
-  localparam int unsigned IterationsPerStage = 2;
 
   localparam int unsigned ProductWidth = 2 * TermWidth + 1;
   localparam int unsigned SumWidth = ProductWidth + $clog2(Lanes);
   localparam int unsigned MagnitudeWidth = SumWidth + 1;
   localparam int unsigned NormWidth = 20;
   localparam int unsigned ShiftWidth = $clog2(SumWidth - NormWidth + 2);
-  localparam int unsigned VectorWidth = 22;
   localparam int unsigned TurnWidth = 16;
   localparam int unsigned ThresholdShift = 12;
   localparam int unsigned GainWidth = $bits(settings_i.loop_gain);
@@ -51,7 +46,6 @@ module cpr_freq_est #(
   typedef logic [MagnitudeWidth-1:0] magnitude_t;
   typedef logic signed [NormWidth-1:0] norm_t;
   typedef logic [ShiftWidth-1:0] shift_t;
-  typedef logic signed [VectorWidth-1:0] vector_t;
   typedef logic [TurnWidth-1:0] turn_t;
   typedef logic signed [UpdateWidth-1:0] update_t;
 
@@ -70,13 +64,6 @@ module cpr_freq_est #(
     norm_t im;
   } cplx_norm_t;
 
-  typedef struct packed {
-    vector_t x;
-    vector_t y;
-    turn_t   z;
-    logic    zero;
-  } cordic_state_t;
-
   // Estimator settings of one beat
   typedef struct packed {
     logic loop_enable;
@@ -89,24 +76,6 @@ module cpr_freq_est #(
     loop_set_t set;
     logic signal;
   } beat_control_t;
-
-  // atan(2^-i) in units of 2^-16 turn
-  localparam turn_t Arctan[Iterations] = '{
-      16'd8192,
-      16'd4836,
-      16'd2555,
-      16'd1297,
-      16'd651,
-      16'd326,
-      16'd163,
-      16'd81,
-      16'd41,
-      16'd20,
-      16'd10,
-      16'd5
-  };
-
-  localparam turn_t HalfTurn = turn_t'(1) << (TurnWidth - 1);
 
   // U(n) conj(U(n - 1))
   function automatic cplx_product_t differential(cplx_term_t current, cplx_term_t previous);
@@ -132,25 +101,6 @@ module cpr_freq_est #(
       end
     end
     return amount;
-  endfunction
-
-  function automatic cordic_state_t iterate(cordic_state_t state, int unsigned shift);
-    cordic_state_t next;
-    vector_t x_shifted;
-    vector_t y_shifted;
-    x_shifted = state.x >>> shift;
-    y_shifted = state.y >>> shift;
-    next = state;
-    if (!state.y[VectorWidth-1]) begin
-      next.x = state.x + y_shifted;
-      next.y = state.y - x_shifted;
-      next.z = state.z + Arctan[shift];
-    end else begin
-      next.x = state.x - y_shifted;
-      next.y = state.y + x_shifted;
-      next.z = state.z - Arctan[shift];
-    end
-    return next;
   endfunction
 
   // mu e / 4: 2e, e, or rnd(e, gain - 1)
@@ -190,9 +140,6 @@ module cpr_freq_est #(
   cplx_norm_t norm_d;
   cplx_norm_t norm_q;
 
-  cordic_state_t start;
-  cordic_state_t stage_q[StageFold:StageAngle-1];
-  turn_t angle_d;
   turn_t angle_q;
 
   update_t update_d;
@@ -306,63 +253,15 @@ module cpr_freq_est #(
   assign signal_o = control_q[StageSignal-1].signal;
   assign signal_present_o = signal_present_q;
 
-  // Stage 4: fold into the right half-plane
-  always_comb begin
-    start.zero = (norm_q.re == '0) && (norm_q.im == '0);
-    if (norm_q.re[NormWidth-1]) begin
-      start.x = -vector_t'(norm_q.re);
-      start.y = -vector_t'(norm_q.im);
-      start.z = HalfTurn;
-    end else begin
-      start.x = vector_t'(norm_q.re);
-      start.y = vector_t'(norm_q.im);
-      start.z = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      stage_q[StageFold] <= start;
-    end
-  end
-
-  // Stages 5 to 9: iterations, two a stage
-  for (genvar stage = StageFold + 1; stage < StageAngle; stage++) begin : g_iteration
-    localparam int unsigned First = IterationsPerStage * (stage - StageFold - 1);
-
-    cordic_state_t stage_d;
-
-    always_comb begin
-      stage_d = stage_q[stage-1];
-      for (int unsigned i = 0; i < IterationsPerStage; i++) begin
-        stage_d = iterate(stage_d, First + i);
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (advance_i) begin
-        stage_q[stage] <= stage_d;
-      end
-    end
-  end
-
-  // Stage 10: the last two iterations, of which only the angle is kept
-  always_comb begin
-    // verilator lint_off UNUSEDSIGNAL
-    cordic_state_t last;
-    // verilator lint_on UNUSEDSIGNAL
-    last = stage_q[StageAngle-1];
-    for (int unsigned i = Iterations - IterationsPerStage; i < Iterations; i++) begin
-      last = iterate(last, i);
-    end
-    angle_d = last.zero ? '0 : last.z;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      angle_q <= angle_d;
-    end
-  end
+  // Stages 4 to 10: arg of E as a 16-bit angle, not rounded
+  cpr_cordic #(
+      .OutputWidth(TurnWidth)
+  ) u_cordic (
+      .clk_i(clk_i),
+      .advance_i(advance_i),
+      .estimate_i(cplx_estimate_t'(norm_q)),
+      .angle_o(angle_q)
+  );
 
   // Stage 11: gain, and no update with the loop off or without signal
   assign update_d = (control_q[StageAngle-1].set.loop_enable && control_q[StageAngle-1].signal) ?
@@ -385,7 +284,7 @@ module cpr_freq_est #(
   a_stages :
   assert property (@(posedge clk_i)
       StageSignal == FreqEstSignalDelay && StageUpdate <= FreqEstUpdateDelay &&
-      StageAngle - StageFold - 1 == Iterations / IterationsPerStage - 1);
+      NormWidth == EstimateWidth);
 
   a_state_only_on_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(advance_i && info_i.valid) |=> $stable(
