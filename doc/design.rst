@@ -213,28 +213,67 @@ and 3 when vr >= 0 and vi < 0. Rotations are done by swapping and negating, neve
 number, because the two differ on the axes.
 
 At a known pilot in lane k the engine forms y_X and y_Y of that lane as above, and removes the table values:
-a0 = y_X (-j)^(p_X) and b0 = y_Y (-j)^(p_Y). Then, with the current quadrants q_X and q_Y,
+a0 = y_X (-j)^(p_X) and b0 = y_Y (-j)^(p_Y). With the current quadrants q_X and q_Y and the pending differences
+d_X and d_Y,
 
 ::
 
-   a = a0 (-j)^(q_X),  b = b0 (-j)^(q_Y)
-   agree = 16 (ar br + ai bi) >= 3 (ar^2 + ai^2 + br^2 + bi^2)
+   a  = a0 (-j)^(q_X),  b = b0 (-j)^(q_Y)
    rX = quadrant(a),  rY = quadrant(b),  rS = quadrant(a + b)
+   D  = |ar| + |ai| + |br| + |bi| - |ar + br| - |ai + bi|
+   P  = ar^2 + ai^2 + br^2 + bi^2
+   g  = 16 when rX = 0 or rY = 0, otherwise 2
+   cX = (rX != 0 and rX = d_X),  cY = (rY != 0 and rY = d_Y)
+   common = not cX and not cY and g D^2 <= P
 
-If agree: a common rotation r = rS is taken. When r is not 0, both quadrants become (q + r) mod 4 from lane k
-on and the beat's slip flag is set. A polarization whose own rotation differs from r (rX != r or rY != r) sets
-its pilot error flag. Both pending differences are cleared.
+The judgement chooses between the best common rotation and the best pair of own rotations. For a vector in
+its own quadrant, |vr| + |vi| is its projection on that quadrant's diagonal times the square root of 2. The
+first four terms of D therefore score the pair (rX, rY), the last two score the common rotation rS, and D is by
+how much the pair wins. D is never negative, it is 0 exactly when rX = rY, and it is near 0 for a common slip. One
+polarization a quarter turn off gives D near 2A and a half turn near 4A, where A is the pilot's component
+amplitude, whereas P is near 4A^2 (4.5A^2 at Q = 9 dB). With g = 16 the pair must therefore win by about A/2, a
+quarter of the pilot amplitude in projection. A pair of two different nonzero own rotations needs about 1.4A
+(g = 2), because a single-polarization offset leaves the other polarization at 0, so such a pair is nearly
+always a common slip with one noisy pilot component.
 
-If not agree: the polarizations disagree, for example because one of them alone is rotated, and the sum is
-meaningless. No common rotation is taken. For each polarization with a nonzero own rotation, its pilot error
-flag is set. If that rotation equals its pending difference, its quadrant alone becomes (q + rP) mod 4 from
-lane k on, the slip flag is set and the pending difference clears. Otherwise the pending difference takes the
-own rotation (including 0).
+If common, the rotation rS is taken for both polarizations. When rS is not 0, both quadrants become
+(q + rS) mod 4 from lane k on and the beat's slip flag is set. A polarization whose own rotation differs from
+rS sets its pilot error flag. D is the sum of what each polarization loses against its own rotation by taking
+rS, so a common rotation never moves a polarization whose own vector disagrees with it by more than the
+margin.
 
-Pilots of one beat are judged in lane order, each with the quadrants left by the one before. Pending
-differences and quadrants are 0 after reset. The agreement test accepts two vectors within about 68 degrees of
-each other when their magnitudes are equal, so a single polarization rotated by a quarter or half turn is
-taken apart from the common slips that the sum decides.
+If not common, the polarizations disagree (for example one of them alone is rotated) and no common rotation is
+taken. A polarization whose own rotation is not 0 sets its pilot error flag. If it also equals its pending
+difference (cX or cY), that quadrant alone becomes (q + rP) mod 4 from lane k on and the slip flag is set.
+
+After the corrections of the pilot, each pending difference becomes the own rotation under the new quadrant,
+d_X = quadrant(a0 (-j)^(q_X')) and likewise d_Y. This is rX for a polarization that was not moved, 0 for one
+moved by its own rotation, and quadrant(a (-j)^(rS)) after a common rotation, which is 0 unless its own
+rotation differed from rS. A polarization alone thus moves only when the same own rotation is seen at two
+consecutive pilots, counting a pilot at which a common rotation left it in disagreement. A pilot that confirms
+a pending difference is never judged common, so the pilot after a single-polarization offset was first seen
+cannot rotate the other polarization.
+
+Pilots of one beat are judged in lane order, each with the quadrants and pending differences left by the one
+before, so a beat can hold several corrections. Quadrants and pending differences are 0 after reset. A restart
+beat is judged from that cleared state. A beat without signal and the beats before the first frame start
+judge no pilot and leave both unchanged. The pilot components lie within plus or minus 127, so every term is an
+exact integer (D <= 508, 16 D^2 < 2^22, P < 2^16).
+
+The judgement must meet these targets at Q = 9 dB, pilot spacing 32 and lag 16, each over at least 10,000
+events. Q is the per-component amplitude of the pilot values y_X and y_Y over the standard deviation of their
+noise, 10^(9/20) = 2.818, with the amplitude of the target cases (45 in both).
+
+======================================================== ===================================
+Event and measure                                        Target
+======================================================== ===================================
+common slip of 1, 2 or 3 quarter turns, both quadrants   at least 99.9 % of slips
+corrected at the first pilot after it
+one polarization offset by 1, 2 or 3 quarter turns, the  at most 2 % of events
+other quadrant moved at any of the next four pilots
+the same offset, corrected by the second pilot after it  at least 95 % of events
+the same offset, corrected by the fourth pilot           at least 99.9 % of events
+======================================================== ===================================
 
 16QAM modulation removal
 ~~~~~~~~~~~~~~~~~~~~~~~~

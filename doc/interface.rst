@@ -161,9 +161,10 @@ decides in lane order, so a second pilot of a beat is judged with the first one'
 decision rule is given in the design document. Its outcomes at the ports are:
 
 * a common correction moves both quadrants from the pilot's lane on and sets ``slip`` for the beat,
-* a correction of one polarization alone, made when the same rotation of that polarization is seen at two
-  consecutive pilots while the polarizations disagree, also sets ``slip``,
-* a pilot whose own rotation differs from the one applied sets ``pilot_error_x`` or ``pilot_error_y``.
+* a correction of one polarization alone, made when the same own rotation of that polarization is seen at two
+  consecutive pilots and the polarizations disagree at the second, also sets ``slip``,
+* a pilot whose own rotation differs from the common rotation taken, or is not 0 when none is taken, sets
+  ``pilot_error_x`` or ``pilot_error_y``.
 
 Quadrants change only at pilots, at most once per polarization per pilot.
 
