@@ -224,12 +224,13 @@ d_X and d_Y,
    P  = ar^2 + ai^2 + br^2 + bi^2
    g  = 16 when rX = 0 or rY = 0, otherwise 2
    cX = (rX != 0 and rX = d_X),  cY = (rY != 0 and rY = d_Y)
-   common = not cX and not cY and g D^2 <= P
+   common = (rX = rY) or (not cX and not cY and g D^2 <= P)
 
 The judgement chooses between the best common rotation and the best pair of own rotations. For a vector in
 its own quadrant, |vr| + |vi| is its projection on that quadrant's diagonal times the square root of 2. The
 first four terms of D therefore score the pair (rX, rY), the last two score the common rotation rS, and D is by
-how much the pair wins. D is never negative, it is 0 exactly when rX = rY, and it is near 0 for a common slip. One
+how much the pair wins. D is never negative. It is 0 when rX = rY, and also when a component lies exactly on an
+axis, and it is near 0 for a common slip. One
 polarization a quarter turn off gives D near 2A and a half turn near 4A, where A is the pilot's component
 amplitude, whereas P is near 4A^2 (4.5A^2 at Q = 9 dB). With g = 16 the pair must therefore win by about A/2, a
 quarter of the pilot amplitude in projection. A pair of two different nonzero own rotations needs about 1.4A
@@ -251,8 +252,9 @@ d_X = quadrant(a0 (-j)^(q_X')) and likewise d_Y. This is rX for a polarization t
 moved by its own rotation, and quadrant(a (-j)^(rS)) after a common rotation, which is 0 unless its own
 rotation differed from rS. A polarization alone thus moves only when the same own rotation is seen at two
 consecutive pilots, counting a pilot at which a common rotation left it in disagreement. A pilot that confirms
-a pending difference is never judged common, so the pilot after a single-polarization offset was first seen
-cannot rotate the other polarization.
+a pending difference is judged common only when both own rotations agree. This keeps the pilot after a
+single-polarization offset was first seen from rotating the other polarization, while a pending difference
+that noise left in one polarization (about one pilot in 200 at Q = 9 dB) cannot split a common slip.
 
 Pilots of one beat are judged in lane order, each with the quadrants and pending differences left by the one
 before, so a beat can hold several corrections. Quadrants and pending differences are 0 after reset. A restart
@@ -260,8 +262,9 @@ beat is judged from that cleared state. A beat without signal and the beats befo
 judge no pilot and leave both unchanged. The pilot components lie within plus or minus 127, so every term is an
 exact integer (D <= 508, 16 D^2 < 2^22, P < 2^16).
 
-The judgement must meet these targets at Q = 9 dB, pilot spacing 32 and lag 16, each over at least 10,000
-events. Q is the per-component amplitude of the pilot values y_X and y_Y over the standard deviation of their
+Noise alone passes for a slip now and then, so on a clean link at Q = 9 dB the slip and pilot-error counters
+still advance, although rarely. The judgement must meet these targets at Q = 9 dB, pilot spacing 32 and lag 16,
+each over at least 10,000 events. Q is the per-component amplitude of the pilot values y_X and y_Y over the standard deviation of their
 noise, 10^(9/20) = 2.818, with the amplitude of the target cases (45 in both).
 
 ======================================================== ===================================

@@ -166,6 +166,11 @@ decision rule is given in the design document. Its outcomes at the ports are:
 * a pilot whose own rotation differs from the common rotation taken, or is not 0 when none is taken, sets
   ``pilot_error_x`` or ``pilot_error_y``.
 
+A pilot cannot always tell a common slip from an offset of one polarization, because a noisy vector can lie
+near the edge between two quadrants. The rule favours the common slip, so an offset of one polarization can
+move the other one for one pilot interval, in at most 2 % of such offsets at Q = 9 dB (the design document
+gives this and the other targets of the judgement).
+
 Quadrants change only at pilots, at most once per polarization per pilot.
 
 Registers
