@@ -254,7 +254,7 @@ rotation differed from rS. A polarization alone thus moves only when the same ow
 consecutive pilots, counting a pilot at which a common rotation left it in disagreement. A pilot that confirms
 a pending difference is judged common only when both own rotations agree. This keeps the pilot after a
 single-polarization offset was first seen from rotating the other polarization, while a pending difference
-that noise left in one polarization (about one pilot in 200 at Q = 9 dB) cannot split a common slip.
+that noise left in one polarization cannot split a common slip.
 
 Pilots of one beat are judged in lane order, each with the quadrants and pending differences left by the one
 before, so a beat can hold several corrections. Quadrants and pending differences are 0 after reset. A restart
