@@ -25,8 +25,10 @@ module cpr_slip_fv
   quadrant_t [Lanes-1:0] quadrant_y_q;
 
   logic [Lanes-1:0] pilot_lane;
+  logic [Lanes-1:0] pilot_lane_view_q;
   logic [Lanes-1:0] pilot_lane_q;
   logic fresh_q;
+  logic beat_view_q;
   logic beat_q;
   quadrant_t last_x_q;
   quadrant_t last_y_q;
@@ -84,19 +86,23 @@ module cpr_slip_fv
     end
   end
 
-  // Beat on the outputs and the quadrants that ended the beat before
+  // Beat on the outputs, two beats after the inputs, and the quadrants that ended the beat before
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_q <= 1'b0;
+      beat_view_q <= 1'b0;
       beat_q <= 1'b0;
+      pilot_lane_view_q <= '0;
       pilot_lane_q <= '0;
       last_x_q <= '0;
       last_y_q <= '0;
     end else begin
       fresh_q <= advance_i;
       if (advance_i) begin
-        beat_q <= valid_i;
-        pilot_lane_q <= pilot_lane;
+        beat_view_q <= valid_i;
+        beat_q <= beat_view_q;
+        pilot_lane_view_q <= pilot_lane;
+        pilot_lane_q <= pilot_lane_view_q;
       end
       if (fresh_q && beat_q) begin
         last_x_q <= quadrant_x[Lanes-1];

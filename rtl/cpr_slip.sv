@@ -1,11 +1,12 @@
 // Pilot judgement and per-polarization slip quadrants
 //
-// Each pilot slot brings the derotated X and Y pilot symbols of its lane. Everything that does not depend on
-// the quadrant state is worked out first: the agreement test for each of the four relative rotations, and
-// the quadrant of each pilot vector and of their sum under every rotation. The slots are then judged in
-// lane order in one cycle, each seeing the state left by the one before, so the loop is only selects and
-// two-bit adds. The quadrants in force are handed out per lane, with the beat's pilot counts and residual
-// sums for the monitors. A restart beat is judged from a cleared state.
+// Each pilot slot brings the derotated X and Y pilot symbols of its lane. In the first cycle everything that
+// does not depend on the quadrant state is worked out and registered: the agreement test for each of the
+// four relative rotations, the quadrant of each pilot vector and of their sum under every rotation, and the
+// residual terms. In the second cycle the slots are judged in lane order, each seeing the state left by the
+// one before, so the loop is only selects and two-bit adds. Its per-slot results are registered, and the
+// beat's counts, flags and residual sums are formed from them after the register. A restart beat is judged
+// from a cleared state.
 module cpr_slip
   import cpr_pkg::*;
 #(
@@ -63,6 +64,11 @@ module cpr_slip
     quadrant_t pending_y;
   } slip_state_t;
 
+  typedef struct packed {
+    quadrant_t x;
+    quadrant_t y;
+  } quadrant_pair_t;
+
   // v (-j)^n by swap and negate
   function automatic cplx_sum_t rotate(cplx_sum_t v, quadrant_t n);
     cplx_sum_t r;
@@ -90,7 +96,23 @@ module cpr_slip
     return '{re: sum_t'(v.re), im: sum_t'(v.im)};
   endfunction
 
-  pilot_view_t [Slots-1:0] view;
+  function automatic logic [1:0] count_ones(logic [Slots-1:0] flags);
+    logic [1:0] count;
+    count = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      count += 2'(flags[s]);
+    end
+    return count;
+  endfunction
+
+  pilot_view_t [Slots-1:0] view_d;
+  pilot_view_t [Slots-1:0] view_q;
+  logic [Slots-1:0][Lanes-1:0] reach_d;
+  logic [Slots-1:0][Lanes-1:0] reach_q;
+  logic [Slots-1:0] slot_valid_q;
+  logic valid_q;
+  logic restart_q;
+
   slip_state_t state_q;
   slip_state_t state_start;
   slip_state_t state_d;
@@ -100,103 +122,153 @@ module cpr_slip
   logic [Slots-1:0] slot_error_x;
   logic [Slots-1:0] slot_error_y;
   logic [Slots-1:0] slot_judged;
-  logic [1:0] judged_pilots_d;
-  logic [1:0] slip_pilots_d;
-  logic [2:0] pilot_errors_d;
   logic [Slots-1:0][1:0] parity_d;
-  quadrant_t [Lanes-1:0] quadrant_x_d;
-  quadrant_t [Lanes-1:0] quadrant_y_d;
-  quadrant_t [Lanes-1:0] quadrant_x_q;
-  quadrant_t [Lanes-1:0] quadrant_y_q;
-  logic slip_q;
-  logic pilot_error_x_q;
-  logic pilot_error_y_q;
-  logic [1:0] judged_pilots_q;
-  logic [1:0] slip_pilots_q;
-  logic [2:0] pilot_errors_q;
+
+  quadrant_pair_t start_q;
+  quadrant_pair_t [Slots-1:0] after_q;
+  logic [Slots-1:0][Lanes-1:0] reach_out_q;
+  logic [Slots-1:0] slip_q;
+  logic [Slots-1:0] error_x_q;
+  logic [Slots-1:0] error_y_q;
   logic [Slots-1:0] judged_q;
   logic [Slots-1:0][1:0] parity_q;
   residual_t [Slots-1:0][ParityPairs-1:0] candidate_q;
 
-  // Per-pilot precomputation
+  // Cycle 1: per-pilot view. It is worked out on the pilots as received and only then permuted by the table
+  // values, because a quarter turn of a pilot only moves its relations to another rotation index. That keeps
+  // the negations of the table rotation off the products.
   for (genvar s = 0; s < Slots; s++) begin : g_view
-    cplx_sum_t pilot_a;
-    cplx_sum_t pilot_b;
+    cplx_sum_t pilot_x;
+    cplx_sum_t pilot_y;
+    quadrant_t value_x;
+    quadrant_t value_y;
+    quadrant_t value_offset;
     score_t dot;
     score_t skew;
     score_t power;
     score_t threshold;
     score_t [Rotations-1:0] relative;
+    logic [Rotations-1:0] agree;
     cplx_sum_t [1:0] pilot_pair;
     score_t [1:0] magnitude;
     score_t [1:0] re_im;
     residual_t [1:0] skew_square;
     residual_t [1:0] diagonal_square;
+    residual_t [1:0] raw_skew;
+    residual_t [1:0] raw_diagonal;
+    cplx_sum_t [Rotations-1:0] sum;
+    quadrant_t [Rotations-1:0] turn_x;
+    quadrant_t [Rotations-1:0] turn_y;
+    quadrant_t [Rotations-1:0][Rotations-1:0] turn_sum;
 
-    // Table values removed
-    assign pilot_a = rotate(widen(pilot_x_i[s]), slot_i[s].value_x);
-    assign pilot_b = rotate(widen(pilot_y_i[s]), slot_i[s].value_y);
-    assign pilot_pair = {pilot_b, pilot_a};
+    assign pilot_x = widen(pilot_x_i[s]);
+    assign pilot_y = widen(pilot_y_i[s]);
+    assign pilot_pair = {pilot_y, pilot_x};
+    assign value_x = slot_i[s].value_x;
+    assign value_y = slot_i[s].value_y;
+    assign value_offset = value_x - value_y;
 
-    // a0 conj(b0) and the power, both independent of the quadrants
+    // x conj(y) and the power
     for (genvar p = 0; p < 2; p++) begin : g_magnitude
       assign magnitude[p] = score_t'(pilot_pair[p].re) * score_t'(pilot_pair[p].re) +
           score_t'(pilot_pair[p].im) * score_t'(pilot_pair[p].im);
       assign re_im[p] = score_t'(pilot_pair[p].re) * score_t'(pilot_pair[p].im);
     end
 
-    assign dot = score_t'(pilot_a.re) * score_t'(pilot_b.re) +
-        score_t'(pilot_a.im) * score_t'(pilot_b.im);
-    assign skew = score_t'(pilot_a.im) * score_t'(pilot_b.re) -
-        score_t'(pilot_a.re) * score_t'(pilot_b.im);
+    assign dot = score_t'(pilot_x.re) * score_t'(pilot_y.re) +
+        score_t'(pilot_x.im) * score_t'(pilot_y.im);
+    assign skew = score_t'(pilot_x.im) * score_t'(pilot_y.re) -
+        score_t'(pilot_x.re) * score_t'(pilot_y.im);
     assign power = magnitude[0] + magnitude[1];
     assign threshold = (power <<< 1) + power;
 
-    // Dot product of a and b for q_X - q_Y = 0, 1, 2, 3
+    // Re(x conj(y) (-j)^f) for f = 0 to 3
     assign relative[0] = dot;
     assign relative[1] = skew;
     assign relative[2] = -dot;
     assign relative[3] = -skew;
 
-    for (genvar e = 0; e < Rotations; e++) begin : g_agree
-      assign view[s].agree[e] = (relative[e] <<< 4) >= threshold;
+    for (genvar f = 0; f < Rotations; f++) begin : g_agree
+      assign agree[f] = (relative[f] <<< 4) >= threshold;
+    end
+
+    // a0 conj(b0) turned by q_X - q_Y is x conj(y) turned by that plus the table offset
+    for (genvar e = 0; e < Rotations; e++) begin : g_agree_view
+      assign view_d[s].agree[e] = agree[quadrant_t'(e)+value_offset];
     end
 
     // Residual terms (vi - vr)^2 and (vr + vi)^2 of a0 and b0, from the magnitude and vr vi. A quarter
-    // turn swaps the two and a half turn keeps them, so the corrected vectors only pick one of four sums by
-    // the parities of the new quadrants, indexed {X odd, Y odd}. The den sum of a parity pair is the num sum
-    // of its complement.
+    // turn swaps the two and a half turn keeps them, so the table values only swap them when odd, and the
+    // corrected vectors pick one of four sums by the parities of the new quadrants, indexed {X odd, Y odd}.
+    // The den sum of a parity pair is the num sum of its complement.
     for (genvar p = 0; p < 2; p++) begin : g_square
-      assign skew_square[p] = residual_t'(magnitude[p] - (re_im[p] <<< 1));
-      assign diagonal_square[p] = residual_t'(magnitude[p] + (re_im[p] <<< 1));
+      assign raw_skew[p] = residual_t'(magnitude[p] - (re_im[p] <<< 1));
+      assign raw_diagonal[p] = residual_t'(magnitude[p] + (re_im[p] <<< 1));
     end
 
-    assign view[s].residual[0] = skew_square[0] + skew_square[1];
-    assign view[s].residual[1] = skew_square[0] + diagonal_square[1];
-    assign view[s].residual[2] = diagonal_square[0] + skew_square[1];
-    assign view[s].residual[3] = diagonal_square[0] + diagonal_square[1];
+    assign skew_square[0] = value_x[0] ? raw_diagonal[0] : raw_skew[0];
+    assign diagonal_square[0] = value_x[0] ? raw_skew[0] : raw_diagonal[0];
+    assign skew_square[1] = value_y[0] ? raw_diagonal[1] : raw_skew[1];
+    assign diagonal_square[1] = value_y[0] ? raw_skew[1] : raw_diagonal[1];
 
-    // Quadrants of a, b and a + b under every rotation
-    for (genvar q = 0; q < Rotations; q++) begin : g_rotation
-      cplx_sum_t sum;
+    assign view_d[s].residual[0] = skew_square[0] + skew_square[1];
+    assign view_d[s].residual[1] = skew_square[0] + diagonal_square[1];
+    assign view_d[s].residual[2] = diagonal_square[0] + skew_square[1];
+    assign view_d[s].residual[3] = diagonal_square[0] + diagonal_square[1];
 
-      assign view[s].rotation_x[q] = quadrant(rotate(pilot_a, quadrant_t'(q)));
-      assign view[s].rotation_y[q] = quadrant(rotate(pilot_b, quadrant_t'(q)));
-
-      // sum = a0 + b0 (-j)^q, indexed by q_Y - q_X
-      assign sum = '{
-              re: pilot_a.re + rotate(pilot_b, quadrant_t'(q)).re,
-              im: pilot_a.im + rotate(pilot_b, quadrant_t'(q)).im
+    // Quadrants of x, y and x + y (-j)^f under every rotation
+    for (genvar n = 0; n < Rotations; n++) begin : g_turn
+      assign turn_x[n] = quadrant(rotate(pilot_x, quadrant_t'(n)));
+      assign turn_y[n] = quadrant(rotate(pilot_y, quadrant_t'(n)));
+      assign sum[n] = '{
+              re: pilot_x.re + rotate(pilot_y, quadrant_t'(n)).re,
+              im: pilot_x.im + rotate(pilot_y, quadrant_t'(n)).im
           };
-
-      for (genvar r = 0; r < Rotations; r++) begin : g_sum
-        assign view[s].rotation_sum[q][r] = quadrant(rotate(sum, quadrant_t'(r)));
+      for (genvar r = 0; r < Rotations; r++) begin : g_turn_sum
+        assign turn_sum[n][r] = quadrant(rotate(sum[n], quadrant_t'(r)));
       end
+    end
+
+    // With a0 = x (-j)^(p_X) and b0 = y (-j)^(p_Y), a0 (-j)^q is x (-j)^(q + p_X), and
+    // (a0 + b0 (-j)^q) (-j)^r is (x + y (-j)^(q + p_Y - p_X)) (-j)^(r + p_X).
+    for (genvar q = 0; q < Rotations; q++) begin : g_rotation
+      assign view_d[s].rotation_x[q] = turn_x[quadrant_t'(q)+value_x];
+      assign view_d[s].rotation_y[q] = turn_y[quadrant_t'(q)+value_y];
+      for (genvar r = 0; r < Rotations; r++) begin : g_sum
+        assign view_d[s].rotation_sum[q][r] = turn_sum[quadrant_t'(q)-value_offset][quadrant_t'(r)+value_x];
+      end
+    end
+
+    // Lanes from the pilot's own on, where its quadrants will be in force
+    for (genvar k = 0; k < Lanes; k++) begin : g_reach
+      assign reach_d[s][k] = slot_i[s].valid && (slot_i[s].lane <= lane_t'(k));
     end
   end
 
-  // Restart clears the state ahead of the beat
-  assign state_start = restart_i ? '0 : state_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      restart_q <= 1'b0;
+      slot_valid_q <= '0;
+      reach_q <= '0;
+    end else if (advance_i) begin
+      valid_q   <= valid_i;
+      restart_q <= restart_i;
+      for (int unsigned s = 0; s < Slots; s++) begin
+        slot_valid_q[s] <= slot_i[s].valid;
+      end
+      reach_q <= reach_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      view_q <= view_d;
+    end
+  end
+
+  // Cycle 2: restart clears the state ahead of the beat
+  assign state_start = restart_q ? '0 : state_q;
 
   // Judgement in lane order
   always_comb begin
@@ -217,12 +289,12 @@ module cpr_slip
       state_before[s] = state;
       x_to_y = state.y - state.x;
       y_to_x = state.x - state.y;
-      agree = view[s].agree[y_to_x];
-      own_x = view[s].rotation_x[state.x];
-      own_y = view[s].rotation_y[state.y];
-      common = view[s].rotation_sum[x_to_y][state.x];
+      agree = view_q[s].agree[y_to_x];
+      own_x = view_q[s].rotation_x[state.x];
+      own_y = view_q[s].rotation_y[state.y];
+      common = view_q[s].rotation_sum[x_to_y][state.x];
 
-      if (valid_i && slot_i[s].valid) begin
+      if (valid_q && slot_valid_q[s]) begin
         slot_judged[s] = 1'b1;
         if (agree) begin
           slot_slip[s] = common != '0;
@@ -252,25 +324,56 @@ module cpr_slip
         end
       end
       state_after[s] = state;
+      parity_d[s] = {state.x[0], state.y[0]};
     end
     state_d = state;
   end
 
-  // Counts and residual sums of the beat
-  always_comb begin
-    judged_pilots_d = '0;
-    slip_pilots_d   = '0;
-    pilot_errors_d  = '0;
-    for (int unsigned s = 0; s < Slots; s++) begin
-      parity_d[s] = {state_after[s].x[0], state_after[s].y[0]};
-      judged_pilots_d += 2'(slot_judged[s]);
-      slip_pilots_d += 2'(slot_slip[s]);
-      pilot_errors_d += 3'(slot_error_x[s]) + 3'(slot_error_y[s]);
+  // Quadrant state, which moves only on beats
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '0;
+    end else if (advance_i && (valid_q || restart_q)) begin
+      state_q <= state_d;
     end
   end
 
-  // The residual sums are selected and added after the output register, to keep them off the judgement
-  // loop. Their only reader is the monitor block, which has the rest of that cycle.
+  // Per-slot results
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= '0;
+      after_q <= '0;
+      reach_out_q <= '0;
+      slip_q <= '0;
+      error_x_q <= '0;
+      error_y_q <= '0;
+      judged_q <= '0;
+      parity_q <= '0;
+    end else if (advance_i) begin
+      start_q <= '{x: state_start.x, y: state_start.y};
+      for (int unsigned s = 0; s < Slots; s++) begin
+        after_q[s] <= '{x: state_after[s].x, y: state_after[s].y};
+      end
+      reach_out_q <= reach_q;
+      slip_q <= slot_slip;
+      error_x_q <= slot_error_x;
+      error_y_q <= slot_error_y;
+      judged_q <= slot_judged;
+      parity_q <= parity_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        candidate_q[s] <= view_q[s].residual;
+      end
+    end
+  end
+
+  // The beat's counts, flags, residual sums and per-lane quadrants are formed after the register, to keep
+  // them and their fan-out off the judgement loop. Their readers are the monitors and registers at the input
+  // of the final derotation, which have the rest of the cycle.
   always_comb begin
     residual_num_o = '0;
     residual_den_o = '0;
@@ -282,72 +385,25 @@ module cpr_slip
     end
   end
 
+  assign judged_pilots_o = count_ones(judged_q);
+  assign slip_pilots_o = count_ones(slip_q);
+  assign pilot_errors_o = 3'(count_ones(error_x_q)) + 3'(count_ones(error_y_q));
+  assign slip_o = |slip_q;
+  assign pilot_error_x_o = |error_x_q;
+  assign pilot_error_y_o = |error_y_q;
   // Quadrants in force per lane
   always_comb begin
     for (int unsigned k = 0; k < Lanes; k++) begin
-      quadrant_x_d[k] = state_start.x;
-      quadrant_y_d[k] = state_start.y;
+      quadrant_x_o[k] = start_q.x;
+      quadrant_y_o[k] = start_q.y;
       for (int unsigned s = 0; s < Slots; s++) begin
-        if (slot_i[s].valid && (slot_i[s].lane <= lane_t'(k))) begin
-          quadrant_x_d[k] = state_after[s].x;
-          quadrant_y_d[k] = state_after[s].y;
+        if (reach_out_q[s][k]) begin
+          quadrant_x_o[k] = after_q[s].x;
+          quadrant_y_o[k] = after_q[s].y;
         end
       end
     end
   end
-
-  // Quadrant state, which moves only on beats
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= '0;
-    end else if (advance_i && (valid_i || restart_i)) begin
-      state_q <= state_d;
-    end
-  end
-
-  // Outputs
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quadrant_x_q <= '0;
-      quadrant_y_q <= '0;
-      slip_q <= 1'b0;
-      pilot_error_x_q <= 1'b0;
-      pilot_error_y_q <= 1'b0;
-      judged_pilots_q <= '0;
-      slip_pilots_q <= '0;
-      pilot_errors_q <= '0;
-      judged_q <= '0;
-      parity_q <= '0;
-    end else if (advance_i) begin
-      quadrant_x_q <= quadrant_x_d;
-      quadrant_y_q <= quadrant_y_d;
-      slip_q <= |slot_slip;
-      pilot_error_x_q <= |slot_error_x;
-      pilot_error_y_q <= |slot_error_y;
-      judged_pilots_q <= judged_pilots_d;
-      slip_pilots_q <= slip_pilots_d;
-      pilot_errors_q <= pilot_errors_d;
-      judged_q <= slot_judged;
-      parity_q <= parity_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      for (int unsigned s = 0; s < Slots; s++) begin
-        candidate_q[s] <= view[s].residual;
-      end
-    end
-  end
-
-  assign quadrant_x_o = quadrant_x_q;
-  assign quadrant_y_o = quadrant_y_q;
-  assign slip_o = slip_q;
-  assign pilot_error_x_o = pilot_error_x_q;
-  assign pilot_error_y_o = pilot_error_y_q;
-  assign judged_pilots_o = judged_pilots_q;
-  assign slip_pilots_o = slip_pilots_q;
-  assign pilot_errors_o = pilot_errors_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -359,7 +415,7 @@ module cpr_slip
         pilot_y_i[s].re != -128 && pilot_y_i[s].im != -128);
     a_idle_slot_keeps_state :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(valid_i && slot_i[s].valid) |-> state_after[s] == state_before[s]);
+        !(valid_q && slot_valid_q[s]) |-> state_after[s] == state_before[s]);
     a_change_is_a_slip :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         state_after[s].x != state_before[s].x || state_after[s].y != state_before[s].y |->
@@ -374,13 +430,13 @@ module cpr_slip
 
   a_quadrants_move_only_at_pilots :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance_i && !restart_i && !(valid_i && slot_i[0].valid) |=> $stable(
+      advance_i && !restart_q && !(valid_q && slot_valid_q[0]) |=> $stable(
       state_q
   ));
 
   a_restart_clears_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance_i && restart_i && !(valid_i && slot_i[0].valid) |=> state_q == '0);
+      advance_i && restart_q && !(valid_q && slot_valid_q[0]) |=> state_q == '0);
 
   a_counts_fit :
   assert property (@(posedge clk_i) Slots <= 3);
@@ -392,14 +448,13 @@ module cpr_slip
     always_comb begin
       pilot_here = 1'b0;
       for (int unsigned s = 0; s < Slots; s++) begin
-        pilot_here |= slot_i[s].valid && slot_i[s].lane == lane_t'(k);
+        pilot_here |= reach_out_q[s][k] && !reach_out_q[s][k-1];
       end
     end
 
     a_change_only_at_pilot_lane :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        advance_i && valid_i && !pilot_here |->
-        quadrant_x_d[k] == quadrant_x_d[k-1] && quadrant_y_d[k] == quadrant_y_d[k-1]);
+        !pilot_here |-> quadrant_x_o[k] == quadrant_x_o[k-1] && quadrant_y_o[k] == quadrant_y_o[k-1]);
   end
 `endif
 

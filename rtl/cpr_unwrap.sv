@@ -2,10 +2,10 @@
 //
 // A CORDIC per lane takes the arg of the estimate, and the crossings of the negative real axis are counted
 // across the beat as a prefix sum modulo 4 seeded from the last lane of the previous beat, which gives the
-// phase estimate. The symbols at the pilot lanes are picked out at the input and carried alone. In stages 9
-// and 10 they are derotated exactly as the final derotation will do it, and the last stage judges them and
-// updates the slip quadrants. The pilots of a beat without signal are not judged. A restart beat starts from
-// a zero previous angle, cycle count and slip state.
+// phase estimate. The symbols at the pilot lanes are picked out at the input and carried alone. Stage 8 also
+// forms the table index at each pilot lane, stage 9 derotates the pilots exactly as the final derotation will
+// do it, and the last two stages judge them and update the slip quadrants. The pilots of a beat without
+// signal are not judged. A restart beat starts from a zero previous angle, cycle count and slip state.
 module cpr_unwrap #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
@@ -41,7 +41,6 @@ module cpr_unwrap #(
   localparam int unsigned StageAngle = 7;
   localparam int unsigned StageTheta = 8;
   localparam int unsigned StageTrig = 9;
-  localparam int unsigned StagePilot = 10;
   localparam int unsigned StageSlip = 11;
 
   localparam int unsigned CountWidth = 2;
@@ -53,49 +52,78 @@ module cpr_unwrap #(
 
   typedef logic signed [AngleWidth-1:0] angle_t;
   typedef logic [CountWidth-1:0] count_t;
-  typedef logic [TrigIndexWidth-1:0] trig_index_t;
   typedef logic signed [TrigWidth-1:0] trig_t;
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [RoundedWidth-1:0] rounded_t;
-
-  typedef struct packed {
-    trig_t cos;
-    trig_t sin;
-  } trig_pair_t;
 
   typedef struct packed {
     cplx_symbol_t [Slots-1:0] x;
     cplx_symbol_t [Slots-1:0] y;
   } pilot_symbols_t;
 
+  typedef logic [TrigWidth-2:0] table_value_t;
+
+  typedef struct packed {
+    trig_t cos;
+    trig_t sin;
+  } trig_pair_t;
+
+  // Quarter-wave table values at a pilot and the quadrant that folds them
+  typedef struct packed {
+    quadrant_t quadrant;
+    table_value_t cosine;
+    table_value_t sine;
+  } pilot_trig_t;
+
+  typedef struct packed {
+    rounded_t re;
+    rounded_t im;
+  } cplx_rounded_t;
+
   localparam sample_t SampleLimit = sample_t'((1 << (SampleWidth - 1)) - 1);
   localparam product_t RoundHalf = product_t'(1) <<< (TrigWidth - 1);
 
-  // rnd(v, 12), clipped to +-127
-  function automatic sample_t round_saturate(product_t value);
-    rounded_t rounded;
-    rounded = rounded_t'((value + RoundHalf) >>> TrigWidth);
-    if (rounded > rounded_t'(SampleLimit)) begin
-      return SampleLimit;
-    end else if (rounded < -rounded_t'(SampleLimit)) begin
-      return -SampleLimit;
-    end
-    return sample_t'(rounded);
-  endfunction
-
-  // Final derotation of one symbol
-  function automatic cplx8_t derotate(cplx_symbol_t symbol, trig_pair_t trig);
+  // Final derotation of one symbol, as rnd(v, 12) before the clip
+  function automatic cplx_rounded_t derotate(cplx_symbol_t symbol, trig_pair_t trig);
     product_t real_part;
     product_t imag_part;
-    real_part = product_t'(symbol.re) * product_t'(trig.cos) +
-        product_t'(symbol.im) * product_t'(trig.sin);
-    imag_part = product_t'(symbol.im) * product_t'(trig.cos) -
-        product_t'(symbol.re) * product_t'(trig.sin);
-    return '{re: round_saturate(real_part), im: round_saturate(imag_part)};
+    real_part = product_t'(symbol.re) * product_t'(trig.cos) + product_t'(symbol.im) * product_t'(trig.sin) +
+        RoundHalf;
+    imag_part = product_t'(symbol.im) * product_t'(trig.cos) - product_t'(symbol.re) * product_t'(trig.sin) +
+        RoundHalf;
+    return '{re: rounded_t'(real_part >>> TrigWidth), im: rounded_t'(imag_part >>> TrigWidth)};
+  endfunction
+
+  // Sine and cosine from the quarter-wave values by the quadrant's symmetry
+  function automatic trig_pair_t fold(pilot_trig_t table_values);
+    trig_t cosine;
+    trig_t sine;
+    cosine = trig_t'(table_values.cosine);
+    sine   = trig_t'(table_values.sine);
+    case (table_values.quadrant)
+      2'd0: return '{cos: cosine, sin: sine};
+      2'd1: return '{cos: -sine, sin: cosine};
+      2'd2: return '{cos: -cosine, sin: -sine};
+      default: return '{cos: sine, sin: -cosine};
+    endcase
+  endfunction
+
+  // Clipped to +-127
+  function automatic sample_t saturate(rounded_t value);
+    if (value > rounded_t'(SampleLimit)) begin
+      return SampleLimit;
+    end else if (value < -rounded_t'(SampleLimit)) begin
+      return -SampleLimit;
+    end
+    return sample_t'(value);
+  endfunction
+
+  function automatic cplx8_t saturate_pair(cplx_rounded_t value);
+    return '{re: saturate(value.re), im: saturate(value.im)};
   endfunction
 
   info_t info_q[StageSlip];
-  logic [StagePilot-1:0] signal_q;
+  logic [StageTrig-1:0] signal_q;
   logic judge;
 
   pilot_symbols_t pilot_symbols_d;
@@ -111,10 +139,11 @@ module cpr_unwrap #(
   count_t [Lanes-1:0] crossings;
   count_t [Lanes-1:0] count;
   theta_t [Lanes-1:0] theta_d;
-  trig_index_t [Lanes-1:0] trig_index_d;
-  trig_index_t [Lanes-1:0] trig_index_q;
 
-  trig_index_t [Slots-1:0] pilot_index;
+  logic [TrigIndexWidth-3:0] pilot_offset[Slots];
+  quadrant_t pilot_quadrant[Slots];
+  table_value_t pilot_cosine[Slots];
+  table_value_t pilot_sine[Slots];
   trig_pair_t [Slots-1:0] pilot_trig_d;
   trig_pair_t [Slots-1:0] pilot_trig_q;
 
@@ -144,7 +173,7 @@ module cpr_unwrap #(
     if (!rst_ni) begin
       signal_q <= '0;
     end else if (advance_i) begin
-      signal_q <= {signal_q[StagePilot-2:0], signal_i};
+      signal_q <= {signal_q[StageTrig-2:0], signal_i};
     end
   end
 
@@ -162,7 +191,7 @@ module cpr_unwrap #(
   end
 
   cpr_pipe #(
-      .Depth (StageTrig),
+      .Depth (StageTheta),
       .data_t(pilot_symbols_t)
   ) u_pilot_symbols (
       .clk_i(clk_i),
@@ -219,22 +248,65 @@ module cpr_unwrap #(
     crossings = level;
   end
 
-  // Cycle count, phase estimate and the index the derotation will use
+  // Cycle count and phase estimate
   always_comb begin
     for (int unsigned k = 0; k < Lanes; k++) begin
+      count[k]   = count_previous + crossings[k];
+      theta_d[k] = {{CountWidth{angle[k][AngleWidth-1]}} + count[k], angle[k][AngleWidth-1:0]};
+    end
+  end
+
+  // Table index at each pilot lane, as the derotation will form it there, and the table values. The
+  // crossings up to the pilot are summed by a tree of their own beside the prefix sum, so that no lane select
+  // follows it. The table offset depends on the angle alone and is looked up meanwhile.
+  for (genvar s = 0; s < Slots; s++) begin : g_pilot_index
+    always_comb begin
+      lane_t lane;
+      count_t [Lanes-1:0] level;
+      angle_t pilot_angle;
       logic signed [ThetaWidth-1:0] angle_wide;
       // verilator lint_off UNUSEDSIGNAL
       logic signed [ThetaWidth-1:0] angle_rounded;
       // verilator lint_on UNUSEDSIGNAL
-      count[k] = count_previous + crossings[k];
-      angle_wide = ThetaWidth'(signed'(angle[k]));
+      count_t pilot_count;
+
+      lane = info_q[StageAngle-1].slot[s].lane;
+      pilot_angle = '0;
+      for (int unsigned k = 0; k < Lanes; k++) begin
+        level[k] = (lane_t'(k) <= lane) ? increment[k] : '0;
+        if (lane == lane_t'(k)) begin
+          pilot_angle = angle[k];
+        end
+      end
+      for (int unsigned l = 0; l < PrefixLevels; l++) begin
+        count_t [Lanes-1:0] next;
+        next = level;
+        for (int unsigned k = 1 << l; k < Lanes; k++) begin
+          next[k] = level[k] + level[k-(1<<l)];
+        end
+        level = next;
+      end
+      pilot_count = count_previous + level[Lanes-1];
+
+      angle_wide = ThetaWidth'(signed'(pilot_angle));
       angle_rounded = angle_wide + (ThetaWidth'(1) << (RoundShift - 1));
-      theta_d[k] = {angle_wide[ThetaWidth-1-:CountWidth] + count[k], angle[k][AngleWidth-1:0]};
-      trig_index_d[k] = {
-        angle_rounded[ThetaWidth-1-:CountWidth] + count[k],
-        angle_rounded[ThetaWidth-CountWidth-1:RoundShift]
-      };
+      pilot_quadrant[s] = angle_rounded[ThetaWidth-1-:CountWidth] + pilot_count;
+      pilot_offset[s] = angle_rounded[ThetaWidth-CountWidth-1:RoundShift];
     end
+
+    cpr_cos_table u_cosine (
+        .index_i({1'b0, pilot_offset[s]}),
+        .value_o(pilot_cosine[s])
+    );
+
+    cpr_cos_table u_sine (
+        .index_i((TrigIndexWidth - 1)'(1 << (TrigIndexWidth - 2)) - {1'b0, pilot_offset[s]}),
+        .value_o(pilot_sine[s])
+    );
+
+    assign pilot_trig_d[s] = fold(
+        '{quadrant: pilot_quadrant[s], cosine: pilot_cosine[s], sine: pilot_sine[s]}
+    );
   end
 
   // Recursion across beats, on accepted beats only
@@ -250,7 +322,7 @@ module cpr_unwrap #(
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      trig_index_q <= trig_index_d;
+      pilot_trig_q <= pilot_trig_d;
     end
   end
 
@@ -264,36 +336,10 @@ module cpr_unwrap #(
       .data_o(theta_o)
   );
 
-  // Stage 9: sine and cosine at the pilot lanes
-  for (genvar s = 0; s < Slots; s++) begin : g_trig
-    always_comb begin
-      pilot_index[s] = '0;
-      for (int unsigned k = 0; k < Lanes; k++) begin
-        if (info_q[StageTheta-1].slot[s].lane == lane_t'(k)) begin
-          pilot_index[s] = trig_index_q[k];
-        end
-      end
-    end
-
-    cpr_sincos u_sincos (
-        .index_i(pilot_index[s]),
-        .cos_o  (pilot_trig_d[s].cos),
-        .sin_o  (pilot_trig_d[s].sin)
-    );
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      pilot_trig_q <= pilot_trig_d;
-    end
-  end
-
-  // Stage 10: pilot derotation
-  always_comb begin
-    for (int unsigned s = 0; s < Slots; s++) begin
-      pilot_x_d[s] = derotate(pilot_symbols.x[s], pilot_trig_q[s]);
-      pilot_y_d[s] = derotate(pilot_symbols.y[s], pilot_trig_q[s]);
-    end
+  // Stage 9: pilot derotation
+  for (genvar s = 0; s < Slots; s++) begin : g_derotate
+    assign pilot_x_d[s] = saturate_pair(derotate(pilot_symbols.x[s], pilot_trig_q[s]));
+    assign pilot_y_d[s] = saturate_pair(derotate(pilot_symbols.y[s], pilot_trig_q[s]));
   end
 
   always_ff @(posedge clk_i) begin
@@ -303,8 +349,8 @@ module cpr_unwrap #(
     end
   end
 
-  // Stage 11: judgement and quadrants
-  assign judge = info_q[StagePilot-1].valid && signal_q[StagePilot-1];
+  // Stages 10 and 11: judgement and quadrants
+  assign judge = info_q[StageTrig-1].valid && signal_q[StageTrig-1];
 
   cpr_slip #(
       .Lanes(Lanes),
@@ -314,8 +360,8 @@ module cpr_unwrap #(
       .rst_ni(rst_ni),
       .advance_i(advance_i),
       .valid_i(judge),
-      .restart_i(info_q[StagePilot-1].valid && info_q[StagePilot-1].restart),
-      .slot_i(info_q[StagePilot-1].slot),
+      .restart_i(info_q[StageTrig-1].valid && info_q[StageTrig-1].restart),
+      .slot_i(info_q[StageTrig-1].slot),
       .pilot_x_i(pilot_x_q),
       .pilot_y_i(pilot_y_q),
       .quadrant_x_o(quadrant_x_o),
