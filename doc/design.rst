@@ -262,13 +262,13 @@ beat is judged from that cleared state. A beat without signal and the beats befo
 judge no pilot and leave both unchanged. The pilot components lie within plus or minus 127, so every term is an
 exact integer (D <= 508, 16 D^2 < 2^22, P < 2^16).
 
-Noise alone passes for a slip now and then, so on a clean link at Q = 9 dB the slip and pilot-error counters
-still advance, although rarely. The judgement must meet these targets at Q = 9 dB, pilot spacing 32 and lag 16,
-each over at least 10,000 events. Q is the per-component amplitude of the pilot values y_X and y_Y over the standard deviation of their
+Noise alone passes for a slip now and then. Without any offset at Q = 9 dB a quadrant moves at about one
+judged pilot in 10^4 to 10^5, so the slip counter of a clean link is not expected to stay at zero. The judgement
+must meet these limits at Q = 9 dB, pilot spacing 32 and lag 16, each over at least 10,000 events. Q is the per-component amplitude of the pilot values y_X and y_Y over the standard deviation of their
 noise, 10^(9/20) = 2.818, with the amplitude of the target cases (45 in both).
 
 ======================================================== ===================================
-Event and measure                                        Target
+Event and measure                                        Limit
 ======================================================== ===================================
 common slip of 1, 2 or 3 quarter turns, both quadrants   at least 99.9 % of slips
 corrected at the first pilot after it

@@ -167,9 +167,10 @@ decision rule is given in the design document. Its outcomes at the ports are:
   ``pilot_error_x`` or ``pilot_error_y``.
 
 A pilot cannot always tell a common slip from an offset of one polarization, because a noisy vector can lie
-near the edge between two quadrants. The rule favours the common slip, so an offset of one polarization can
-move the other one for one pilot interval, in at most 2 % of such offsets at Q = 9 dB (the design document
-gives this and the other targets of the judgement).
+near the edge between two quadrants. The rule favours the common slip, so an offset of one polarization now
+and then moves the other one for one pilot interval, within the limit that the design document sets. Noise
+alone also passes for a slip now and then, so ``SLIP_COUNT`` and ``PILOT_ERRORS`` advance slowly even on a
+clean link.
 
 Quadrants change only at pilots, at most once per polarization per pilot.
 
