@@ -1,12 +1,12 @@
 // Pilot judgement and per-polarization slip quadrants
 //
 // Each pilot slot brings the derotated X and Y pilot symbols of its lane. In the first cycle everything that
-// does not depend on the quadrant state is worked out and registered: the agreement test for each of the
-// four relative rotations, the quadrant of each pilot vector and of their sum under every rotation, and the
-// residual terms. In the second cycle the slots are judged in lane order, each seeing the state left by the
-// one before, so the loop is only selects and two-bit adds. Its per-slot results are registered, and the
-// beat's counts, flags and residual sums are formed from them after the register. A restart beat is judged
-// from a cleared state.
+// does not depend on the quadrant state is worked out and registered as tables over the state: for each pair
+// of quadrants the common rotation, the margin test of the common rotation against the pair of own
+// rotations and the quadrants that either outcome leads to. In the second cycle the slots are judged in lane
+// order, each seeing the state left by the one before, so the loop is only table selects. Its per-slot
+// results are registered, and the beat's counts, flags, residual sums and per-lane quadrants are formed from
+// them after the register. A restart beat is judged from a cleared state.
 module cpr_slip
   import cpr_pkg::*;
 #(
@@ -38,22 +38,51 @@ module cpr_slip
   localparam int unsigned ScoreWidth = ProductWidth + 6;
   localparam int unsigned SumWidth = SampleWidth + 1;
   localparam int unsigned ParityPairs = 4;
+  localparam int unsigned PowerWidth = 2 * SampleWidth;
+  localparam int unsigned HalfWidth = SampleWidth;
+
+  // With h = D / 2, g D^2 <= P is 4 g h^2 <= P. P is below 2^16, so h must stay below 2^WideRange for g = 16
+  // and below 2^NarrowRange for g = 2, and the squares need only those bits.
+  localparam int unsigned WideShift = 6;
+  localparam int unsigned NarrowShift = 3;
+  localparam int unsigned WideRange = (PowerWidth - WideShift + 1) / 2;
+  localparam int unsigned NarrowRange = (PowerWidth - NarrowShift + 1) / 2;
 
   typedef logic signed [ScoreWidth-1:0] score_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic [ResidualWidth-1:0] residual_t;
+  typedef logic [PowerWidth-1:0] power_t;
+  typedef logic [HalfWidth-1:0] half_t;
+  typedef logic [SampleWidth-2:0] magnitude_t;
 
   typedef struct packed {
     sum_t re;
     sum_t im;
   } cplx_sum_t;
 
-  // Relations of one pilot that do not depend on the quadrant state
+  // Outcome of a common judgement from one pair of quadrants
   typedef struct packed {
-    logic [Rotations-1:0] agree;
-    quadrant_t [Rotations-1:0] rotation_x;
-    quadrant_t [Rotations-1:0] rotation_y;
-    quadrant_t [Rotations-1:0][Rotations-1:0] rotation_sum;
+    logic agree;
+    logic within_margin;
+    logic move;
+    logic error_x;
+    logic error_y;
+    quadrant_t next_x;
+    quadrant_t next_y;
+    quadrant_t pending_x;
+    quadrant_t pending_y;
+  } common_view_t;
+
+  // Relations of one pilot that do not depend on the quadrant state, indexed by the quadrants (and the
+  // pending difference for a confirmation)
+  typedef struct packed {
+    common_view_t [Rotations-1:0][Rotations-1:0] common;
+    quadrant_t [Rotations-1:0] own_x;
+    quadrant_t [Rotations-1:0] own_y;
+    quadrant_t [Rotations-1:0] own_next_x;
+    quadrant_t [Rotations-1:0] own_next_y;
+    logic [Rotations-1:0][Rotations-1:0] confirm_x;
+    logic [Rotations-1:0][Rotations-1:0] confirm_y;
     residual_t [ParityPairs-1:0] residual;
   } pilot_view_t;
 
@@ -96,6 +125,32 @@ module cpr_slip
     return '{re: sum_t'(v.re), im: sum_t'(v.im)};
   endfunction
 
+  function automatic magnitude_t magnitude_of(sample_t v);
+    return magnitude_t'(v[SampleWidth-1] ? -v : v);
+  endfunction
+
+  // |u| + |v| - |u + v| is 2 min(|u|, |v|) when u and v have opposite signs and 0 otherwise. A zero term
+  // gives 0 either way, so the sign of a negated zero does not matter.
+  function automatic magnitude_t overlap(logic negative_u, magnitude_t u, logic negative_v,
+                                         magnitude_t v);
+    if (negative_u == negative_v) begin
+      return '0;
+    end
+    return u < v ? u : v;
+  endfunction
+
+  // 2^shift h^2 <= P for h below 2^range
+  function automatic logic fits(half_t half, power_t power, int unsigned shift, int unsigned range);
+    logic [PowerWidth+HalfWidth-1:0] square;
+    half_t low;
+    if ((half >> range) != '0) begin
+      return 1'b0;
+    end
+    low = half & ((half_t'(1) << range) - 1);
+    square = (PowerWidth + HalfWidth)'(low) * (PowerWidth + HalfWidth)'(low);
+    return (square << shift) <= (PowerWidth + HalfWidth)'(power);
+  endfunction
+
   function automatic logic [1:0] count_ones(logic [Slots-1:0] flags);
     logic [1:0] count;
     count = '0;
@@ -111,10 +166,8 @@ module cpr_slip
   logic [Slots-1:0][Lanes-1:0] reach_q;
   logic [Slots-1:0] slot_valid_q;
   logic valid_q;
-  logic restart_q;
 
   slip_state_t state_q;
-  slip_state_t state_start;
   slip_state_t state_d;
   slip_state_t [Slots-1:0] state_before;
   slip_state_t [Slots-1:0] state_after;
@@ -135,20 +188,16 @@ module cpr_slip
   residual_t [Slots-1:0][ParityPairs-1:0] candidate_q;
 
   // Cycle 1: per-pilot view. It is worked out on the pilots as received and only then permuted by the table
-  // values, because a quarter turn of a pilot only moves its relations to another rotation index. That keeps
-  // the negations of the table rotation off the products.
+  // values, because a quarter turn of a pilot only moves its relations to another rotation index. With
+  // a0 = x (-j)^(p_X) and b0 = y (-j)^(p_Y), a0 (-j)^q is x (-j)^(q + p_X), and a0 (-j)^(q_X) + b0 (-j)^(q_Y)
+  // is (x + y (-j)^(q_Y - q_X + p_Y - p_X)) (-j)^(q_X + p_X).
   for (genvar s = 0; s < Slots; s++) begin : g_view
     cplx_sum_t pilot_x;
     cplx_sum_t pilot_y;
     quadrant_t value_x;
     quadrant_t value_y;
     quadrant_t value_offset;
-    score_t dot;
-    score_t skew;
-    score_t power;
-    score_t threshold;
-    score_t [Rotations-1:0] relative;
-    logic [Rotations-1:0] agree;
+    power_t power;
     cplx_sum_t [1:0] pilot_pair;
     score_t [1:0] magnitude;
     score_t [1:0] re_im;
@@ -156,6 +205,11 @@ module cpr_slip
     residual_t [1:0] diagonal_square;
     residual_t [1:0] raw_skew;
     residual_t [1:0] raw_diagonal;
+    magnitude_t [1:0] size_x;
+    magnitude_t [1:0] size_y;
+    half_t [Rotations-1:0] half;
+    logic [Rotations-1:0] wide;
+    logic [Rotations-1:0] narrow;
     cplx_sum_t [Rotations-1:0] sum;
     quadrant_t [Rotations-1:0] turn_x;
     quadrant_t [Rotations-1:0] turn_y;
@@ -168,39 +222,19 @@ module cpr_slip
     assign value_y = slot_i[s].value_y;
     assign value_offset = value_x - value_y;
 
-    // x conj(y) and the power
+    // Power and residual terms
     for (genvar p = 0; p < 2; p++) begin : g_magnitude
       assign magnitude[p] = score_t'(pilot_pair[p].re) * score_t'(pilot_pair[p].re) +
           score_t'(pilot_pair[p].im) * score_t'(pilot_pair[p].im);
       assign re_im[p] = score_t'(pilot_pair[p].re) * score_t'(pilot_pair[p].im);
     end
 
-    assign dot = score_t'(pilot_x.re) * score_t'(pilot_y.re) +
-        score_t'(pilot_x.im) * score_t'(pilot_y.im);
-    assign skew = score_t'(pilot_x.im) * score_t'(pilot_y.re) -
-        score_t'(pilot_x.re) * score_t'(pilot_y.im);
-    assign power = magnitude[0] + magnitude[1];
-    assign threshold = (power <<< 1) + power;
+    assign power = power_t'(magnitude[0] + magnitude[1]);
 
-    // Re(x conj(y) (-j)^f) for f = 0 to 3
-    assign relative[0] = dot;
-    assign relative[1] = skew;
-    assign relative[2] = -dot;
-    assign relative[3] = -skew;
-
-    for (genvar f = 0; f < Rotations; f++) begin : g_agree
-      assign agree[f] = (relative[f] <<< 4) >= threshold;
-    end
-
-    // a0 conj(b0) turned by q_X - q_Y is x conj(y) turned by that plus the table offset
-    for (genvar e = 0; e < Rotations; e++) begin : g_agree_view
-      assign view_d[s].agree[e] = agree[quadrant_t'(e)+value_offset];
-    end
-
-    // Residual terms (vi - vr)^2 and (vr + vi)^2 of a0 and b0, from the magnitude and vr vi. A quarter
-    // turn swaps the two and a half turn keeps them, so the table values only swap them when odd, and the
-    // corrected vectors pick one of four sums by the parities of the new quadrants, indexed {X odd, Y odd}.
-    // The den sum of a parity pair is the num sum of its complement.
+    // (vi - vr)^2 and (vr + vi)^2 of a0 and b0, from the magnitude and vr vi. A quarter turn swaps the two
+    // and a half turn keeps them, so the table values only swap them when odd, and the corrected vectors
+    // pick one of four sums by the parities of the new quadrants, indexed {X odd, Y odd}. The den sum of a
+    // parity pair is the num sum of its complement.
     for (genvar p = 0; p < 2; p++) begin : g_square
       assign raw_skew[p] = residual_t'(magnitude[p] - (re_im[p] <<< 1));
       assign raw_diagonal[p] = residual_t'(magnitude[p] + (re_im[p] <<< 1));
@@ -216,6 +250,47 @@ module cpr_slip
     assign view_d[s].residual[2] = diagonal_square[0] + skew_square[1];
     assign view_d[s].residual[3] = diagonal_square[0] + diagonal_square[1];
 
+    // D / 2 of x and y (-j)^f. The terms of y (-j)^f are those of y, swapped for odd f and negated.
+    assign size_x = {magnitude_of(pilot_x_i[s].im), magnitude_of(pilot_x_i[s].re)};
+    assign size_y = {magnitude_of(pilot_y_i[s].im), magnitude_of(pilot_y_i[s].re)};
+
+    for (genvar f = 0; f < Rotations; f++) begin : g_margin
+      logic [1:0] negative_y;
+      magnitude_t [1:0] size_turned;
+      magnitude_t overlap_re;
+      magnitude_t overlap_im;
+
+      case (f)
+        0: begin : g_none
+          assign negative_y  = {pilot_y_i[s].im[SampleWidth-1], pilot_y_i[s].re[SampleWidth-1]};
+          assign size_turned = size_y;
+        end
+        1: begin : g_quarter
+          assign negative_y  = {!pilot_y_i[s].re[SampleWidth-1], pilot_y_i[s].im[SampleWidth-1]};
+          assign size_turned = {size_y[0], size_y[1]};
+        end
+        2: begin : g_half
+          assign negative_y  = {!pilot_y_i[s].im[SampleWidth-1], !pilot_y_i[s].re[SampleWidth-1]};
+          assign size_turned = size_y;
+        end
+        default:
+        begin : g_three_quarters
+          assign negative_y  = {pilot_y_i[s].re[SampleWidth-1], !pilot_y_i[s].im[SampleWidth-1]};
+          assign size_turned = {size_y[0], size_y[1]};
+        end
+      endcase
+
+      assign overlap_re = overlap(
+          pilot_x_i[s].re[SampleWidth-1], size_x[0], negative_y[0], size_turned[0]
+      );
+      assign overlap_im = overlap(
+          pilot_x_i[s].im[SampleWidth-1], size_x[1], negative_y[1], size_turned[1]
+      );
+      assign half[f] = half_t'(overlap_re) + half_t'(overlap_im);
+      assign wide[f] = fits(half[f], power, WideShift, WideRange);
+      assign narrow[f] = fits(half[f], power, NarrowShift, NarrowRange);
+    end
+
     // Quadrants of x, y and x + y (-j)^f under every rotation
     for (genvar n = 0; n < Rotations; n++) begin : g_turn
       assign turn_x[n] = quadrant(rotate(pilot_x, quadrant_t'(n)));
@@ -229,13 +304,42 @@ module cpr_slip
       end
     end
 
-    // With a0 = x (-j)^(p_X) and b0 = y (-j)^(p_Y), a0 (-j)^q is x (-j)^(q + p_X), and
-    // (a0 + b0 (-j)^q) (-j)^r is (x + y (-j)^(q + p_Y - p_X)) (-j)^(r + p_X).
-    for (genvar q = 0; q < Rotations; q++) begin : g_rotation
-      assign view_d[s].rotation_x[q] = turn_x[quadrant_t'(q)+value_x];
-      assign view_d[s].rotation_y[q] = turn_y[quadrant_t'(q)+value_y];
-      for (genvar r = 0; r < Rotations; r++) begin : g_sum
-        assign view_d[s].rotation_sum[q][r] = turn_sum[quadrant_t'(q)-value_offset][quadrant_t'(r)+value_x];
+    // Own rotations and confirmations, indexed by the quadrant and the pending difference
+    for (genvar q = 0; q < Rotations; q++) begin : g_own
+      assign view_d[s].own_x[q] = turn_x[quadrant_t'(q)+value_x];
+      assign view_d[s].own_y[q] = turn_y[quadrant_t'(q)+value_y];
+      assign view_d[s].own_next_x[q] = quadrant_t'(q) + view_d[s].own_x[q];
+      assign view_d[s].own_next_y[q] = quadrant_t'(q) + view_d[s].own_y[q];
+      for (genvar d = 0; d < Rotations; d++) begin : g_confirm
+        assign view_d[s].confirm_x[q][d] = d != 0 && view_d[s].own_x[q] == quadrant_t'(d);
+        assign view_d[s].confirm_y[q][d] = d != 0 && view_d[s].own_y[q] == quadrant_t'(d);
+      end
+    end
+
+    // Outcome of a common judgement, indexed by q_X and q_Y
+    for (genvar qx = 0; qx < Rotations; qx++) begin : g_common_x
+      for (genvar qy = 0; qy < Rotations; qy++) begin : g_common_y
+        quadrant_t relative;
+        quadrant_t common;
+        quadrant_t own_x;
+        quadrant_t own_y;
+
+        assign relative = quadrant_t'(qy - qx) - value_offset;
+        assign common = turn_sum[relative][quadrant_t'(qx)+value_x];
+        assign own_x = view_d[s].own_x[qx];
+        assign own_y = view_d[s].own_y[qy];
+
+        assign view_d[s].common[qx][qy] = '{
+                agree: own_x == own_y,
+                within_margin: (own_x == '0 || own_y == '0) ? wide[relative] : narrow[relative],
+                move: common != '0,
+                error_x: own_x != common,
+                error_y: own_y != common,
+                next_x: quadrant_t'(qx) + common,
+                next_y: quadrant_t'(qy) + common,
+                pending_x: turn_x[quadrant_t'(qx)+common+value_x],
+                pending_y: turn_y[quadrant_t'(qy)+common+value_y]
+            };
       end
     end
 
@@ -248,12 +352,10 @@ module cpr_slip
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
-      restart_q <= 1'b0;
       slot_valid_q <= '0;
       reach_q <= '0;
     end else if (advance_i) begin
-      valid_q   <= valid_i;
-      restart_q <= restart_i;
+      valid_q <= valid_i;
       for (int unsigned s = 0; s < Slots; s++) begin
         slot_valid_q[s] <= slot_i[s].valid;
       end
@@ -267,56 +369,53 @@ module cpr_slip
     end
   end
 
-  // Cycle 2: restart clears the state ahead of the beat
-  assign state_start = restart_q ? '0 : state_q;
-
+  // Cycle 2
   // Judgement in lane order
   always_comb begin
     slip_state_t state;
-    state = state_start;
+    state = state_q;
     slot_slip = '0;
     slot_error_x = '0;
     slot_error_y = '0;
     slot_judged = '0;
     for (int unsigned s = 0; s < Slots; s++) begin
-      quadrant_t x_to_y;
-      quadrant_t y_to_x;
-      logic agree;
+      common_view_t common;
       quadrant_t own_x;
       quadrant_t own_y;
-      quadrant_t common;
+      logic confirm_x;
+      logic confirm_y;
 
       state_before[s] = state;
-      x_to_y = state.y - state.x;
-      y_to_x = state.x - state.y;
-      agree = view_q[s].agree[y_to_x];
-      own_x = view_q[s].rotation_x[state.x];
-      own_y = view_q[s].rotation_y[state.y];
-      common = view_q[s].rotation_sum[x_to_y][state.x];
+      common = view_q[s].common[state.x][state.y];
+      own_x = view_q[s].own_x[state.x];
+      own_y = view_q[s].own_y[state.y];
+      confirm_x = view_q[s].confirm_x[state.x][state.pending_x];
+      confirm_y = view_q[s].confirm_y[state.y][state.pending_y];
 
       if (valid_q && slot_valid_q[s]) begin
         slot_judged[s] = 1'b1;
-        if (agree) begin
-          slot_slip[s] = common != '0;
-          slot_error_x[s] = own_x != common;
-          slot_error_y[s] = own_y != common;
-          state.x = state.x + common;
-          state.y = state.y + common;
-          state.pending_x = '0;
-          state.pending_y = '0;
+        if (common.agree || (!confirm_x && !confirm_y && common.within_margin)) begin
+          slot_slip[s] = common.move;
+          slot_error_x[s] = common.error_x;
+          slot_error_y[s] = common.error_y;
+          state = '{
+              x: common.next_x,
+              y: common.next_y,
+              pending_x: common.pending_x,
+              pending_y: common.pending_y
+          };
         end else begin
+          slot_slip[s] = confirm_x || confirm_y;
           slot_error_x[s] = own_x != '0;
           slot_error_y[s] = own_y != '0;
-          if (own_x != '0 && own_x == state.pending_x) begin
-            slot_slip[s] = 1'b1;
-            state.x = state.x + own_x;
+          if (confirm_x) begin
+            state.x = view_q[s].own_next_x[state.x];
             state.pending_x = '0;
           end else begin
             state.pending_x = own_x;
           end
-          if (own_y != '0 && own_y == state.pending_y) begin
-            slot_slip[s] = 1'b1;
-            state.y = state.y + own_y;
+          if (confirm_y) begin
+            state.y = view_q[s].own_next_y[state.y];
             state.pending_y = '0;
           end else begin
             state.pending_y = own_y;
@@ -329,12 +428,17 @@ module cpr_slip
     state_d = state;
   end
 
-  // Quadrant state, which moves only on beats
+  // Quadrant state, which moves only on beats. A restart beat clears it as the beat enters the judgement,
+  // which keeps the restart select off the loop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '0;
-    end else if (advance_i && (valid_q || restart_q)) begin
-      state_q <= state_d;
+    end else if (advance_i) begin
+      if (restart_i) begin
+        state_q <= '0;
+      end else if (valid_q) begin
+        state_q <= state_d;
+      end
     end
   end
 
@@ -350,7 +454,7 @@ module cpr_slip
       judged_q <= '0;
       parity_q <= '0;
     end else if (advance_i) begin
-      start_q <= '{x: state_start.x, y: state_start.y};
+      start_q <= '{x: state_q.x, y: state_q.y};
       for (int unsigned s = 0; s < Slots; s++) begin
         after_q[s] <= '{x: state_after[s].x, y: state_after[s].y};
       end
@@ -430,13 +534,12 @@ module cpr_slip
 
   a_quadrants_move_only_at_pilots :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance_i && !restart_q && !(valid_q && slot_valid_q[0]) |=> $stable(
+      advance_i && !restart_i && !(valid_q && slot_valid_q[0]) |=> $stable(
       state_q
   ));
 
   a_restart_clears_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance_i && restart_q && !(valid_q && slot_valid_q[0]) |=> state_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i && restart_i |=> state_q == '0);
 
   a_counts_fit :
   assert property (@(posedge clk_i) Slots <= 3);
