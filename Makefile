@@ -142,13 +142,15 @@ test-targets:
 	  $(RECORD) top/targets -- sh -c 'echo "no target case in $(BUILD)/top/list.txt"; exit 1' || true; fi; \
 	for name in $$names; do $(RECORD) top/$$name/target -- $(CHECK_TARGETS) $(CASES)/$$name || true; done
 
-# The filter's one-LSB invariant on noise-free input is its own check, so that it can be listed as a known
-# issue without hiding the rest of the self-test
+# The filter's one-LSB invariant on noise-free input and the Monte Carlo figures of the pilot judgement are
+# checks of their own, so that either can be listed as a known issue without hiding the rest of the self-test
 FILTER_LSB_TEST := test_filter_within_one_lsb_noise_free_largest_pole
+PILOT_TESTS := test_pilot_judgement_
 
 test-model:
-	-@$(RECORD) model/test_model -- $(MODEL_TEST) -k "not $(FILTER_LSB_TEST)"
+	-@$(RECORD) model/test_model -- $(MODEL_TEST) -k "not $(FILTER_LSB_TEST) and not $(PILOT_TESTS)"
 	-@$(RECORD) model/filter_lsb_noise_free -- $(MODEL_TEST) -k "$(FILTER_LSB_TEST)"
+	-@$(RECORD) model/pilot_judgement -- $(MODEL_TEST) -s -k "$(PILOT_TESTS)"
 
 test-units:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(UNIT_NAMES:%=unit-%)

@@ -741,7 +741,84 @@ def _agree(a, b):
     return 16 * (a[0] * b[0] + a[1] * b[1]) >= 3 * (a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2)
 
 
-def _judge_pilots(arr, yx, yy, agree_fn, quadrant_fn, add_fn, signal=None, dtype=np.int64):
+def quadrant_of(v):
+    """Quadrant of (re, im), elementwise."""
+    neg_re = v[0] < 0
+    neg_im = v[1] < 0
+    return 2 * neg_im + (neg_re ^ neg_im)
+
+
+# (-j)^q as a cosine and a sine
+_TURN_COS = (1, 0, -1, 0)
+_TURN_SIN = (0, -1, 0, 1)
+
+
+def turn(v, q):
+    """(re, im) times (-j)^q, elementwise and exact."""
+    if np.ndim(q):
+        c = np.take(_TURN_COS, q)
+        s = np.take(_TURN_SIN, q)
+    else:
+        c = _TURN_COS[q]
+        s = _TURN_SIN[q]
+    return v[0] * c - v[1] * s, v[0] * s + v[1] * c
+
+
+def pick(condition, yes, no):
+    """np.where, with plain values kept plain so that the engine's pilot-by-pilot loop stays fast."""
+    if np.ndim(condition):
+        return np.where(condition, yes, no)
+    return yes if condition else no
+
+
+@dataclass
+class PilotState:
+    """Quadrants and pending differences of the pilot judgement, scalars or arrays of any shape."""
+    q_x: object = 0
+    q_y: object = 0
+    pend_x: object = 0
+    pend_y: object = 0
+
+
+def judge_pilot(a0, b0, state):
+    """Judges one pilot, elementwise over any number of independent streams.
+
+    a0 and b0 are the (re, im) pilot vectors of X and Y with the table values removed. Returns the state after
+    the pilot and a dict of the pilot's outcome: corrected (a quadrant moved), err_x, err_y, and the corrected
+    vectors a and b for the residual sums.
+    """
+    a = turn(a0, state.q_x)
+    b = turn(b0, state.q_y)
+    r_x = quadrant_of(a)
+    r_y = quadrant_of(b)
+    agree = _agree(a, b)
+    r = quadrant_of((a[0] + b[0], a[1] + b[1]))
+
+    # agreement: common rotation, pending differences cleared
+    err_x = pick(agree, r_x != r, r_x != 0)
+    err_y = pick(agree, r_y != r, r_y != 0)
+
+    # disagreement: each polarization alone, confirmed by the pending difference
+    fix_x = (agree == 0) & (r_x != 0) & (r_x == state.pend_x)
+    fix_y = (agree == 0) & (r_y != 0) & (r_y == state.pend_y)
+    turn_x = pick(agree, r, pick(fix_x, r_x, 0))
+    turn_y = pick(agree, r, pick(fix_y, r_y, 0))
+    after = PilotState(
+        q_x=(state.q_x + turn_x) & 3,
+        q_y=(state.q_y + turn_y) & 3,
+        pend_x=pick(agree | fix_x, 0, r_x),
+        pend_y=pick(agree | fix_y, 0, r_y))
+    outcome = {
+        "corrected": (turn_x != 0) | (turn_y != 0),
+        "err_x": err_x,
+        "err_y": err_y,
+        "a": turn(a, turn_x),
+        "b": turn(b, turn_y),
+    }
+    return after, outcome
+
+
+def _judge_pilots(arr, yx, yy, signal=None, dtype=np.int64):
     """Runs the pilot judgement in symbol order. Returns per-lane quadrants, per-beat flags and the per-beat
     monitor counts and residual sums.
 
@@ -758,62 +835,29 @@ def _judge_pilots(arr, yx, yy, agree_fn, quadrant_fn, add_fn, signal=None, dtype
     err_x = np.zeros(arr.n, dtype=bool)
     err_y = np.zeros(arr.n, dtype=bool)
     mask = np.zeros(arr.n, dtype=object)
-    qx = qy = pend_x = pend_y = 0
+    state = PilotState()
     for m in range(arr.n):
         if arr.est_start[m]:
-            qx = qy = pend_x = pend_y = 0
-        qx_lane[m, :] = qx
-        qy_lane[m, :] = qy
+            state = PilotState()
+        qx_lane[m, :] = state.q_x
+        qy_lane[m, :] = state.q_y
         bits = 0
         for lane, px, py in arr.pilots[m]:
             bits |= 1 << lane
             if signal is not None and not signal[m]:
                 continue
-            a = rot1(rot1(yx(m, lane), px), qx)
-            b = rot1(rot1(yy(m, lane), py), qy)
-            r_x = quadrant_fn(a)
-            r_y = quadrant_fn(b)
+            state, outcome = judge_pilot(rot1(yx(m, lane), px), rot1(yy(m, lane), py), state)
             judged[m] += 1
-            if agree_fn(a, b):
-                r = quadrant_fn(add_fn(a, b))
-                if r:
-                    qx = (qx + r) & 3
-                    qy = (qy + r) & 3
-                    slip[m] = True
-                    corrected[m] += 1
-                err_x[m] |= r_x != r
-                err_y[m] |= r_y != r
-                errors[m] += int(r_x != r) + int(r_y != r)
-                pend_x = pend_y = 0
-                a, b = rot1(a, r), rot1(b, r)
-            else:
-                if r_x:
-                    err_x[m] = True
-                if r_y:
-                    err_y[m] = True
-                errors[m] += int(r_x != 0) + int(r_y != 0)
-                fix_x = r_x and r_x == pend_x
-                fix_y = r_y and r_y == pend_y
-                if fix_x:
-                    qx = (qx + r_x) & 3
-                    pend_x = 0
-                    a = rot1(a, r_x)
-                else:
-                    pend_x = r_x
-                if fix_y:
-                    qy = (qy + r_y) & 3
-                    pend_y = 0
-                    b = rot1(b, r_y)
-                else:
-                    pend_y = r_y
-                if fix_x or fix_y:
-                    slip[m] = True
-                    corrected[m] += 1
-            # residual of the corrected pilot vectors
+            corrected[m] += int(outcome["corrected"])
+            slip[m] |= bool(outcome["corrected"])
+            err_x[m] |= bool(outcome["err_x"])
+            err_y[m] |= bool(outcome["err_y"])
+            errors[m] += int(outcome["err_x"]) + int(outcome["err_y"])
+            a, b = outcome["a"], outcome["b"]
             res_num[m] += (a[1] - a[0]) ** 2 + (b[1] - b[0]) ** 2
             res_den[m] += (a[0] + a[1]) ** 2 + (b[0] + b[1]) ** 2
-            qx_lane[m, lane:] = qx
-            qy_lane[m, lane:] = qy
+            qx_lane[m, lane:] = state.q_x
+            qy_lane[m, lane:] = state.q_y
         mask[m] = bits
     monitor = {"judged": judged, "corrected": corrected, "errors": errors, "num": res_num, "den": res_den}
     return qx_lane, qy_lane, slip, err_x, err_y, mask, monitor
@@ -1077,9 +1121,6 @@ def run_bittrue(records, trace=False):
         arr,
         lambda m, k: (int(dxr[m, k]), int(dxi[m, k])),
         lambda m, k: (int(dyr[m, k]), int(dyi[m, k])),
-        _agree,
-        lambda v: quadrant(*v),
-        lambda a, b: (a[0] + b[0], a[1] + b[1]),
         front["signal"])
 
     sxr, sxi = rotate_quadrant(dxr, dxi, qx)
@@ -1251,9 +1292,6 @@ def run_float(records, x=None, y=None, beta=None, trace=False):
         arr,
         lambda m, k: (ox[m, k].real, ox[m, k].imag),
         lambda m, k: (oy[m, k].real, oy[m, k].imag),
-        _agree,
-        lambda v: quadrant(*v),
-        lambda a, b: (a[0] + b[0], a[1] + b[1]),
         front["signal"], dtype=float)
     soft_x = ox * (-1j) ** qx
     soft_y = oy * (-1j) ** qy

@@ -1,4 +1,5 @@
 """Self-test of the reference model, run with pytest or as a plain script."""
+import functools
 import math
 import pathlib
 import re
@@ -200,6 +201,115 @@ def test_gaps_change_output_only_through_near():
     c = cm.run_bittrue(run_channel(chan, beta, 8, gaps=ch.gap_pattern(200, (0, 3))).records)
     assert cm.pack_out_beats(a) == cm.pack_out_beats(b)
     assert cm.pack_out_beats(a) != cm.pack_out_beats(c)
+
+
+# Pilot judgement, Monte Carlo
+
+PILOT_Q_DB = 9
+PILOT_LINEWIDTH = 1e-4
+PILOT_EVENTS = 10_000
+PILOT_BEFORE = 4  # pilots judged before the event, so that pending differences start as noise left them
+PILOT_AFTER = 8  # pilots judged from the event on
+PILOT_SETTLE = 16  # first pilots of the run, left out while the estimator settles
+
+# Targets at Q = 9 dB and P = 32
+COMMON_MISSED_LIMIT = 1e-3  # common slips not corrected at the first pilot
+DISTURBED_LIMIT = 0.02  # single-polarization offsets that move the other polarization's quadrant
+BY_SECOND_GOAL = 0.95  # single-polarization offsets corrected by the second pilot
+BY_FOURTH_GOAL = 0.999  # and by the fourth
+
+
+@functools.lru_cache(maxsize=None)
+def pilot_pool(seed=61):
+    """Pilot vectors the engine sees at Q = 9 dB, P = 32, D = 16, with the table values removed.
+
+    The run carries no slip or offset. Returns (pilots, 2, 2) integers: X and Y, re and im. An offset of k
+    quarter turns is later put on by turning these vectors, because the fourth-power estimator cannot see a
+    quarter turn, so the engine's own values would differ only where a rounding tie breaks the other way.
+    """
+    spacing = 32
+    beats = -(-(PILOT_EVENTS + PILOT_BEFORE + PILOT_AFTER + PILOT_SETTLE) * spacing // cm.LANES) + 2
+    run = ch.FrameRun(start=5, period=0, spacing=spacing, pilot_seed=9)
+    chan = ch.generate(beats, seed, q_db=PILOT_Q_DB, linewidth_t=PILOT_LINEWIDTH, phase0=0.3, runs=[run])
+    engine = run_channel(chan, ch.beta_from(PILOT_LINEWIDTH, PILOT_Q_DB), 16, spacing=spacing, pilot_seed=9)
+    out = cm.run_bittrue(engine.records, trace=True)
+
+    # soft values before the slip quadrant, and the carrier error of the estimate
+    soft = {"x": (out["soft_x"], out["quadrant_x"]), "y": (out["soft_y"], out["quadrant_y"])}
+    y = {pol: cm.rotate_quadrant(s[..., 0], s[..., 1], (-q) & 3) for pol, (s, q) in soft.items()}
+    error = np.angle(np.exp(1j * (out["theta"] * 2 * np.pi / (1 << 14) - chan.phase.reshape(beats, cm.LANES))))
+    rows = []
+    for m, record in enumerate(engine.records):
+        for lane, px, py in record.pilots:
+            assert abs(error[m, lane]) < np.pi / 4, "the estimator slipped within the pool"
+            a = cm.turn((y["x"][0][m, lane], y["x"][1][m, lane]), px)
+            b = cm.turn((y["y"][0][m, lane], y["y"][1][m, lane]), py)
+            rows.append([a, b])
+    pool = np.array(rows, dtype=np.int64)[PILOT_SETTLE:]
+    assert len(pool) >= PILOT_EVENTS + PILOT_BEFORE + PILOT_AFTER
+    return pool
+
+
+def pilot_events(offset_x, offset_y):
+    """Runs the judgement over PILOT_EVENTS windows of the pool, event i starting at pilot i. From pilot
+    PILOT_BEFORE on, X is turned by offset_x and Y by offset_y quarter turns (counter-clockwise). Returns
+    the quadrants after every pilot, (events, pilots) for X and for Y."""
+    pool = pilot_pool()
+    width = PILOT_BEFORE + PILOT_AFTER
+    state = cm.PilotState(*(np.zeros(PILOT_EVENTS, dtype=np.int64) for _ in range(4)))
+    q_x = np.zeros((PILOT_EVENTS, width), dtype=np.int64)
+    q_y = np.zeros((PILOT_EVENTS, width), dtype=np.int64)
+    for j in range(width):
+        vectors = pool[j:j + PILOT_EVENTS]
+        a = (vectors[:, 0, 0], vectors[:, 0, 1])
+        b = (vectors[:, 1, 0], vectors[:, 1, 1])
+        if j >= PILOT_BEFORE:
+            a = cm.turn(a, -offset_x & 3)
+            b = cm.turn(b, -offset_y & 3)
+        state, _ = cm.judge_pilot(a, b, state)
+        q_x[:, j] = state.q_x
+        q_y[:, j] = state.q_y
+    return q_x, q_y
+
+
+def corrected_at(quadrants, right):
+    """Pilot (1 for the first from the event on) after which the quadrant is right to the end of the window,
+    or PILOT_AFTER + 1 when it is wrong at the end."""
+    after = quadrants[:, PILOT_BEFORE:] == right
+    wrong = np.where(~after, np.arange(1, PILOT_AFTER + 1), 0).max(axis=1)
+    return wrong + 1
+
+
+def test_pilot_judgement_common_slips_monte_carlo():
+    rows = []
+    for quarters in (1, 2, 3):
+        q_x, q_y = pilot_events(quarters, quarters)
+        first = PILOT_BEFORE
+        missed = np.mean((q_x[:, first] != quarters) | (q_y[:, first] != quarters))
+        rows.append((quarters, missed))
+    print(f"common slips at Q = {PILOT_Q_DB} dB, P = 32, {PILOT_EVENTS} events each, not corrected at the "
+          f"first pilot (limit {COMMON_MISSED_LIMIT:.1%}): "
+          + ", ".join(f"{k} quarter(s) {v:.3%}" for k, v in rows))
+    assert all(v < COMMON_MISSED_LIMIT for _, v in rows), rows
+
+
+def test_pilot_judgement_single_polarization_monte_carlo():
+    rows = []
+    for pol in ("x", "y"):
+        for quarters in (1, 2, 3):
+            q_x, q_y = pilot_events(quarters if pol == "x" else 0, quarters if pol == "y" else 0)
+            own, other = (q_x, q_y) if pol == "x" else (q_y, q_x)
+            at = corrected_at(own, quarters)
+            disturbed = np.mean((other[:, PILOT_BEFORE:] != 0).any(axis=1))
+            rows.append((pol.upper(), quarters, np.mean(at <= 2), np.mean(at <= 4), disturbed))
+    print(f"single-polarization offsets at Q = {PILOT_Q_DB} dB, P = 32, {PILOT_EVENTS} events each "
+          f"(goals: by the second pilot {BY_SECOND_GOAL:.0%}, by the fourth {BY_FOURTH_GOAL:.1%}, other "
+          f"polarization disturbed at most {DISTURBED_LIMIT:.0%}):")
+    for pol, quarters, second, fourth, disturbed in rows:
+        print(f"  {pol} {quarters}: by the second pilot {second:.3%}, by the fourth {fourth:.3%}, "
+              f"other disturbed {disturbed:.3%}")
+    bad = [row for row in rows if row[2] < BY_SECOND_GOAL or row[3] < BY_FOURTH_GOAL or row[4] > DISTURBED_LIMIT]
+    assert not bad, bad
 
 
 # 16QAM, differential decoding and the frequency loop
