@@ -65,6 +65,14 @@ target_slips_p64               100 more at P 64, D 8
 target_pol_start_{x,y}{1,2,3}  X or Y alone offset from the first symbol: corrected at the second pilot, the other
                                polarization never wrong
 target_pol_mid                 six single-polarization offsets mid-stream, under the same rule
+target_offsets_start_p32_x1    one polarization offset from the first symbol by 1, 2 or 3 quarter turns, X and Y,
+.. p64_y3                      at P 32 (D 16) and P 64 (D 8): twelve cases of one offset each
+target_offsets_mid_p32, _p64   36 offsets each, X and Y in turn, 1, 2 and 3 quarter turns, moved across every
+                               position relative to the pilots. Every offset is corrected and flagged by the
+                               fourth pilot at or after it. Over the 84 offsets of the group at least 95 percent
+                               are corrected by the second pilot and at most 2 percent put the other polarization
+                               into the wrong quadrant for a pilot interval (measured by the check of
+                               target_offsets_mid_p64 on all fourteen cases)
 target_qam16_accuracy_lw0      16QAM at Q = 5.72 dB on the inner-ring scale (BER 2e-2 with a known phase),
 .. lw16                        linewidth times symbol time 0 to 1.6e-3, D 16, β from eq. (12), 4,000 beats: RTL Q
                                within 0.3 dB of the float64 model, bursts equal to the bit-true model's
@@ -78,6 +86,31 @@ target_freq_acquire_*          offsets of plus and minus 0.3, 0.6, 0.9 and 0.98 
                                at the far edge, one at GAIN 2: from beat 40/μ on, right quadrant from the second
                                pilot past it and BER at most twice the known-phase figure
 ============================== ======================================================================================
+
+A pilot interval counts as being in the right quadrant when at least three quarters of its symbols carry the
+transmitted quadrant, and an offset counts as corrected at the pilot from which every later interval up to the
+next offset is right.
+
+Pilot judgement figures
+-----------------------
+
+The model's self-test measures the pilot judgement itself, with the function the model uses for the engine, in
+``make test-model`` (recorded as ``model/pilot_judgement``). The pilot vectors come from a bit-true run of the
+model at Q = 9 dB, P 32, D 16 and linewidth times symbol time 1e-4 without slips, and every event is a window of
+12 consecutive pilots of that run, one window starting at each of 10,000 pilots. The first four pilots of a
+window are judged as they are, so that the pending differences start as noise left them. From the fifth on,
+both polarizations (a common slip) or one of them is turned by 1, 2 or 3 quarter turns.
+
+=============================================================== ====================
+Measure, per size and polarization, over 10,000 events          Target
+=============================================================== ====================
+common slip not corrected on both polarizations at its first    under 0.1 percent
+pilot
+single-polarization offset corrected by its second pilot        at least 95 percent
+the same, by its fourth pilot                                   at least 99.9 percent
+the other polarization's quadrant moved at any of the eight     at most 2 percent
+pilots from the offset on
+=============================================================== ====================
 
 Formal proofs
 -------------

@@ -311,6 +311,112 @@ def check_polarizations(folder, definition, delivered):
     return failures
 
 
+# Target 3b: groups of single-polarization offsets
+
+# Over the whole group, at least BY_SECOND_SHARE of the offsets must be corrected by the second known pilot
+# at or after the offset, and at most DISTURBED_SHARE of them may put the other polarization into the wrong
+# quadrant for any pilot interval. Every offset must be corrected, by the fourth pilot at the latest, and
+# flagged by the slip flag of the beat that holds the correcting pilot.
+BY_SECOND_SHARE = 0.95
+LATEST_PILOT = 4
+DISTURBED_SHARE = 0.02
+OFFSET_REPORT_CASE = f"{targets.OFFSET_GROUP}_mid_p64"
+
+
+def measure_offsets(folder, definition, delivered):
+    """One row per offset: pol, quarters, symbol, pilot count at correction (None if never), slip flag and
+    the other polarization's wrong intervals."""
+    rotations = definition["channel"]["pol_rotations"]
+    symbols = delivered.n * LANES
+    intervals = Intervals(delivered, folder)
+    rows = []
+    for i, (position, pol, quarters) in enumerate(rotations):
+        other = "y" if pol == "x" else "x"
+        end = rotations[i + 1][0] if i + 1 < len(rotations) else symbols
+        corrected = intervals.corrected_from(position, end, (pol,))
+        count = None
+        flagged = False
+        if corrected is not None:
+            count = int(np.searchsorted(intervals.pilots, corrected) - np.searchsorted(intervals.pilots, position)) + 1
+            flagged = bool(delivered.slip[corrected // LANES])
+        rows.append({"pol": pol.upper(), "quarters": quarters, "symbol": position, "pilot": count,
+                     "flagged": flagged, "disturbed": intervals.wrong_between(position, end, other)})
+    return rows
+
+
+def offset_failures(rows):
+    failures = []
+    for row in rows:
+        what = f"offset of {row['quarters']} on {row['pol']} at symbol {row['symbol']}"
+        if row["pilot"] is None or row["pilot"] > LATEST_PILOT:
+            failures.append(f"{what} corrected at pilot {row['pilot'] or 'never'}, later than {LATEST_PILOT}")
+        elif not row["flagged"]:
+            failures.append(f"{what} corrected without the slip flag")
+    return failures
+
+
+def check_offsets(folder, definition, delivered):
+    program = definition["script"][0]
+    rows = measure_offsets(folder, definition, delivered)
+    print(f"Single-polarization offsets: Q {definition['channel']['q_db']} dB, linewidth x T "
+          f"{definition['channel']['linewidth_t']:g}, P {program['spacing']}, D {program['lag']}, "
+          f"beats {delivered.n} of {delivered.expected}")
+    print_table(["pol", "quarters", "symbol", "corrected at pilot", "slip flag", "other pol wrong intervals"],
+                [[r["pol"], r["quarters"], r["symbol"], r["pilot"] or "never", "yes" if r["flagged"] else "no",
+                  r["disturbed"]] for r in rows])
+    failures = offset_failures(rows)
+    if not delivered.complete:
+        failures.insert(0, "the RTL delivered only part of the stimulus")
+    if folder.name == OFFSET_REPORT_CASE:
+        failures += check_offset_group(folder.parent)
+    return failures
+
+
+def check_offset_group(cases):
+    """Shares over every case of the group, each measured on its own received.txt."""
+    table = []
+    every = []
+    for definition in targets.offset_definitions():
+        folder = cases / definition["name"]
+        delivered = Delivered(folder)
+        if not delivered.complete:
+            raise ValueError(f"{definition['name']}: the RTL delivered only part of the stimulus")
+        rows = measure_offsets(folder, definition, delivered)
+        every += rows
+        program = definition["script"][0]
+        for pol in ("X", "Y"):
+            for quarters in (1, 2, 3):
+                mine = [r for r in rows if r["pol"] == pol and r["quarters"] == quarters]
+                if mine:
+                    table.append((definition["name"], program["spacing"], pol, quarters, mine))
+    total = len(every)
+    late = [r for r in every if r["pilot"] is None or r["pilot"] > 2]
+    disturbed = [r for r in every if r["disturbed"]]
+    by_second = 1 - len(late) / total
+    share = len(disturbed) / total
+
+    def counts(rows):
+        pilots = [r["pilot"] for r in rows]
+        return [sum(1 for p in pilots if p == n) for n in (1, 2, 3, 4)] + \
+            [sum(1 for p in pilots if p is None or p > 4), sum(1 for r in rows if r["disturbed"])]
+
+    print(f"Group {targets.OFFSET_GROUP}: {total} offsets in {len(targets.offset_definitions())} cases")
+    print_table(["case", "P", "pol", "quarters", "offsets", "at pilot 1", "2", "3", "4", "later", "disturbing"],
+                [[name, spacing, pol, quarters, len(rows), *counts(rows)] for name, spacing, pol, quarters, rows
+                 in table])
+    print(f"  corrected by the second pilot: {total - len(late)} of {total} ({by_second:.1%}, goal "
+          f"{BY_SECOND_SHARE:.0%})")
+    print(f"  other polarization disturbed: {len(disturbed)} of {total} ({share:.1%}, limit {DISTURBED_SHARE:.0%})")
+    failures = []
+    if total < 60:
+        failures.append(f"only {total} offsets in the group")
+    if by_second < BY_SECOND_SHARE:
+        failures.append(f"group: {by_second:.1%} corrected by the second pilot")
+    if share > DISTURBED_SHARE:
+        failures.append(f"group: {share:.1%} disturbed the other polarization")
+    return failures
+
+
 # Target 4: 16QAM accuracy, and differential 16QAM against the model
 
 def qam16_results(folder, definition, delivered):
@@ -546,6 +652,8 @@ def main():
             failures = check_accuracy(folder, definition, delivered)
         elif name.startswith("target_slips"):
             failures = check_slips(folder, definition, delivered)
+        elif name.startswith(targets.OFFSET_GROUP):
+            failures = check_offsets(folder, definition, delivered)
         elif name.startswith("target_pol"):
             failures = check_polarizations(folder, definition, delivered)
         elif name.startswith("target_qam16_accuracy"):

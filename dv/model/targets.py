@@ -67,6 +67,56 @@ def polarization_case(name, seed, rotations, beats):
     }
 
 
+# Single-polarization offset groups, at both pilot spacings, each with its lag
+OFFSET_GROUP = "target_offsets"
+OFFSET_SPACINGS = ((32, 16), (64, 8))
+OFFSET_START_BEATS = {32: 20, 64: 28}
+OFFSET_MID_COUNT = 36
+OFFSET_MID_FIRST_BEAT = 20
+OFFSET_MID_EVERY_BEATS = {32: 8, 64: 12}  # at least nine pilot intervals between offsets
+
+
+def offset_case(name, seed, spacing, lag, rotations, beats):
+    """Like polarization_case, at either spacing and with its own pilot table."""
+    return {
+        "name": name,
+        "seed": seed,
+        "cfg": {"sink": "always"},
+        "channel": {
+            "beats": beats, "q_db": Q_DB, "linewidth_t": 1e-4, "phase0": -0.25, "delta": 0,
+            "frames": [{"start": [0, 5], "period": 0, "spacing": spacing, "pilot_seed": 10}],
+            "pol_rotations": rotations,
+        },
+        "script": [
+            {"op": "program", "beta": {}, "lag": lag, "u_shift": 8, "delta": "channel", "spacing": spacing,
+             "pilot_seed": 10},
+            {"op": "beats", "count": "rest", "gaps": GAPS},
+        ],
+    }
+
+
+def offset_definitions():
+    """One case per offset from the first symbol, and one mid-stream case per spacing. Mid-stream offsets
+    cycle through MID_ROTATIONS, and a step of 13 symbols, odd and prime to both spacings, moves them across
+    every position relative to the pilots."""
+    defs = []
+    seed = 470
+    for spacing, lag in OFFSET_SPACINGS:
+        for pol in ("x", "y"):
+            for quarters in (1, 2, 3):
+                seed += 1
+                defs.append(offset_case(f"{OFFSET_GROUP}_start_p{spacing}_{pol}{quarters}", seed, spacing, lag,
+                                        [[0, pol, quarters]], OFFSET_START_BEATS[spacing]))
+    for spacing, lag in OFFSET_SPACINGS:
+        every = OFFSET_MID_EVERY_BEATS[spacing]
+        mid = [[(OFFSET_MID_FIRST_BEAT + i * every) * LANES + (13 * i) % (2 * spacing), *MID_ROTATIONS[i % 6]]
+               for i in range(OFFSET_MID_COUNT)]
+        beats = OFFSET_MID_FIRST_BEAT + OFFSET_MID_COUNT * every
+        seed += 1
+        defs.append(offset_case(f"{OFFSET_GROUP}_mid_p{spacing}", seed, spacing, lag, mid, beats))
+    return defs
+
+
 # 16QAM accuracy. The channel Q is the one at which 16QAM with Gray mapping per axis has a bit error rate of
 # 2e-2 without phase noise (see qam16_ber). beta comes from eq. (12) with the channel's linewidth and Q, which
 # is the per-axis SNR of the inner ring, the noisier of the two rings the estimator uses.
@@ -186,6 +236,7 @@ def definitions():
            for i, (pol, quarters) in enumerate(MID_ROTATIONS)]
     beats = MID_FIRST_BEAT + len(MID_ROTATIONS) * MID_EVERY_BEATS
     defs.append(polarization_case("target_pol_mid", 420, mid, beats))
+    defs.extend(offset_definitions())
     for i, (suffix, linewidth) in enumerate(QAM16_LINEWIDTHS):
         defs.append(qam16_case(f"target_qam16_accuracy_{suffix}", 440 + i, linewidth))
     defs.append(qam16_case("target_qam16_diff", 446, 1e-4, beats=3000, diff=True))
