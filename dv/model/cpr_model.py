@@ -737,10 +737,6 @@ class _Arrays:
         return prev.reshape(values.shape)
 
 
-def _agree(a, b):
-    return 16 * (a[0] * b[0] + a[1] * b[1]) >= 3 * (a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2)
-
-
 def quadrant_of(v):
     """Quadrant of (re, im), elementwise."""
     neg_re = v[0] < 0
@@ -791,29 +787,31 @@ def judge_pilot(a0, b0, state):
     b = turn(b0, state.q_y)
     r_x = quadrant_of(a)
     r_y = quadrant_of(b)
-    agree = _agree(a, b)
-    r = quadrant_of((a[0] + b[0], a[1] + b[1]))
+    r_s = quadrant_of((a[0] + b[0], a[1] + b[1]))
 
-    # agreement: common rotation, pending differences cleared
-    err_x = pick(agree, r_x != r, r_x != 0)
-    err_y = pick(agree, r_y != r, r_y != 0)
+    # the pair of own rotations against the common one
+    margin = abs(a[0]) + abs(a[1]) + abs(b[0]) + abs(b[1]) - abs(a[0] + b[0]) - abs(a[1] + b[1])
+    power = a[0] * a[0] + a[1] * a[1] + b[0] * b[0] + b[1] * b[1]
+    weight = pick((r_x == 0) | (r_y == 0), 16, 2)
+    confirm_x = (r_x != 0) & (r_x == state.pend_x)
+    confirm_y = (r_y != 0) & (r_y == state.pend_y)
+    common = (confirm_x == 0) & (confirm_y == 0) & (weight * margin * margin <= power)
 
-    # disagreement: each polarization alone, confirmed by the pending difference
-    fix_x = (agree == 0) & (r_x != 0) & (r_x == state.pend_x)
-    fix_y = (agree == 0) & (r_y != 0) & (r_y == state.pend_y)
-    turn_x = pick(agree, r, pick(fix_x, r_x, 0))
-    turn_y = pick(agree, r, pick(fix_y, r_y, 0))
+    turn_x = pick(common, r_s, pick(confirm_x, r_x, 0))
+    turn_y = pick(common, r_s, pick(confirm_y, r_y, 0))
+    a1 = turn(a, turn_x)
+    b1 = turn(b, turn_y)
     after = PilotState(
         q_x=(state.q_x + turn_x) & 3,
         q_y=(state.q_y + turn_y) & 3,
-        pend_x=pick(agree | fix_x, 0, r_x),
-        pend_y=pick(agree | fix_y, 0, r_y))
+        pend_x=quadrant_of(a1),
+        pend_y=quadrant_of(b1))
     outcome = {
         "corrected": (turn_x != 0) | (turn_y != 0),
-        "err_x": err_x,
-        "err_y": err_y,
-        "a": turn(a, turn_x),
-        "b": turn(b, turn_y),
+        "err_x": pick(common, r_x != r_s, r_x != 0),
+        "err_y": pick(common, r_y != r_s, r_y != 0),
+        "a": a1,
+        "b": b1,
     }
     return after, outcome
 

@@ -72,6 +72,14 @@ def quadrant(v):
     return 3
 
 
+def pair_margin(a, b):
+    """By how much the pair of own rotations beats the common one, the pilot power, and the weight."""
+    margin = abs(a[0]) + abs(a[1]) + abs(b[0]) + abs(b[1]) - abs(a[0] + b[0]) - abs(a[1] + b[1])
+    power = a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2
+    weight = 16 if quadrant(a) == 0 or quadrant(b) == 0 else 2
+    return margin, power, weight
+
+
 def derotate(symbol, theta):
     c, s = sincos(rnd(theta, 4) % 1024)
     a, b = symbol
@@ -144,17 +152,24 @@ class UnwrapModel:
             b0 = rotate(derotate(ys[lane], theta[lane]), value_y)
             a = rotate(a0, self.qx)
             b = rotate(b0, self.qy)
-            score = 16 * (a[0] * b[0] + a[1] * b[1]) - 3 * (a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2)
-            agree = score >= 0
-            if score in (-1, 0, 1):
-                self.note("agreement at threshold %d" % score)
             rx, ry = quadrant(a), quadrant(b)
             rs = quadrant((a[0] + b[0], a[1] + b[1]))
+            margin, power, weight = pair_margin(a, b)
+            score = power - weight * margin * margin
+            confirm_x = rx != 0 and rx == self.pending_x
+            confirm_y = ry != 0 and ry == self.pending_y
+            common = not confirm_x and not confirm_y and score >= 0
+            if score in (-1, 0, 1) and not (confirm_x or confirm_y):
+                self.note("margin at threshold %d, weight %d" % (score, weight))
+            if (confirm_x or confirm_y) and score >= 0 and rx == ry:
+                self.note("confirmation ahead of an equal rotation")
+            if rx != 0 and ry != 0 and rx != ry:
+                self.note("two different rotations, %s" % ("common" if common else "apart"))
             judged += 1
             corrected = False
             corrected_a, corrected_b = a, b
-            if agree:
-                self.note("agree")
+            if common:
+                self.note("common")
                 corrected_a, corrected_b = rotate(a, rs), rotate(b, rs)
                 if rs != 0:
                     self.qx = (self.qx + rs) % 4
@@ -167,37 +182,31 @@ class UnwrapModel:
                 if ry != rs:
                     error_y = True
                     pilot_errors += 1
-                self.pending_x = self.pending_y = 0
             else:
-                self.note("disagree")
+                self.note("apart")
                 if rx != 0:
                     error_x = True
                     pilot_errors += 1
-                    if rx == self.pending_x:
-                        corrected_a = rotate(a, rx)
-                        self.qx = (self.qx + rx) % 4
-                        slip = corrected = True
-                        self.pending_x = 0
-                        self.note("X correction %d" % rx)
-                    else:
-                        self.pending_x = rx
-                else:
-                    self.pending_x = 0
                 if ry != 0:
                     error_y = True
                     pilot_errors += 1
-                    if ry == self.pending_y:
-                        corrected_b = rotate(b, ry)
-                        self.qy = (self.qy + ry) % 4
-                        if corrected:
-                            self.note("X and Y corrected at one pilot")
-                        slip = corrected = True
-                        self.pending_y = 0
-                        self.note("Y correction %d" % ry)
-                    else:
-                        self.pending_y = ry
-                else:
-                    self.pending_y = 0
+                if confirm_x:
+                    corrected_a = rotate(a, rx)
+                    self.qx = (self.qx + rx) % 4
+                    slip = corrected = True
+                    self.note("X correction %d" % rx)
+                if confirm_y:
+                    corrected_b = rotate(b, ry)
+                    self.qy = (self.qy + ry) % 4
+                    if confirm_x:
+                        self.note("X and Y corrected at one pilot")
+                    slip = corrected = True
+                    self.note("Y correction %d" % ry)
+            # pending differences: own rotations under the quadrants now in force
+            self.pending_x = quadrant(rotate(a0, self.qx))
+            self.pending_y = quadrant(rotate(b0, self.qy))
+            if common and (self.pending_x or self.pending_y):
+                self.note("pending left by a common rotation")
             if corrected:
                 slip_pilots += 1
             for v in (corrected_a, corrected_b):
@@ -263,20 +272,40 @@ class Stimulus:
         self.rot_y = 0
         self.model = UnwrapModel(lanes)
         self.boundary = self.threshold_pairs()
+        self.boundary_kinds = {}
+        for a, b in self.boundary[1:]:
+            margin, power, weight = pair_margin(a, b)
+            self.boundary_kinds.setdefault((power - weight * margin * margin, weight), []).append((a, b))
 
     def threshold_pairs(self):
-        """Pilot pairs one either side of the agreement threshold.
+        """Pilot pairs within one of the common test's threshold, P - g D^2 in -1, 0 and 1, with both weights.
 
-        The score 16 (a.b) - 3 (|a|^2 + |b|^2) is zero only for a = b = 0, because the sum of four squares
-        would have to vanish modulo every power of 4.
+        With a in quadrant 0 and b in quadrant 1, and b = (-m, bi) with ar >= m, D is 2m and the weight is 16,
+        so P - 16 D^2 = s asks for ar^2 + ai^2 + bi^2 = 63 m^2 + s. With a in quadrant 1 and b in quadrant 2
+        and b = (br, -m) with ai >= m, the weight is 2 and ar^2 + ai^2 + br^2 = 7 m^2 + s. Neither sum can be 0
+        for m > 0, because 63 m^2 and 7 m^2 are never sums of three squares, so the zero pair stands for the
+        threshold itself. Each pair is also kept under every common turn that leaves it next to the threshold.
         """
+        found = []
+        for m in range(1, 16):
+            for s in (-1, 1):
+                for u in range(m, 128):
+                    for v in range(0, 128):
+                        rest = 63 * m * m + s - u * u - v * v
+                        w = math.isqrt(max(rest, 0))
+                        if rest >= 0 and w * w == rest and w <= 127:
+                            found.append(((u, v), (-m, w)))
+                        rest = 7 * m * m + s - u * u - v * v
+                        w = math.isqrt(max(rest, 0))
+                        if v > 0 and rest > 0 and w * w == rest and w <= 127:
+                            found.append(((-v, u), (-w, -m)))
         pairs = [((0, 0), (0, 0))]
-        for ar in range(40, 128, 3):
-            for br in range(1, 128):
-                for bi in range(-127, 128):
-                    score = 16 * ar * br - 3 * (ar * ar + br * br + bi * bi)
-                    if score in (-1, 1):
-                        pairs.append(((ar, 0), (br, bi)))
+        for pair in found:
+            for turn in range(4):
+                a, b = rotate(pair[0], turn), rotate(pair[1], turn)
+                margin, power, weight = pair_margin(a, b)
+                if power - weight * margin * margin in (-1, 0, 1):
+                    pairs.append((a, b))
         return pairs
 
     def invert(self, target, theta):
@@ -293,15 +322,18 @@ class Stimulus:
         return None
 
     def place_threshold_pilot(self, est, xs, ys, slots, zero=False):
-        """Put a pilot pair on the agreement threshold into the first slot."""
+        """Put a pilot pair next to the common test's threshold into the first slot."""
         theta = self.model.phase(est)
         lane, vx, vy = slots[0]
         for _ in range(200):
-            a, b = self.boundary[0] if zero else self.rng.choice(self.boundary)
+            if zero:
+                a, b = self.boundary[0]
+            else:
+                # each score and weight equally often
+                kind = self.rng.choice(sorted(self.boundary_kinds))
+                a, b = self.rng.choice(self.boundary_kinds[kind])
             if self.rng.random() < 0.5:
                 a, b = b, a
-            turn = self.rng.randrange(4)
-            a, b = rotate(a, turn), rotate(b, turn)
             y_x = rotate(rotate(a, -self.model.qx), -vx)
             y_y = rotate(rotate(b, -self.model.qy), -vy)
             x_symbol = self.invert(y_x, theta[lane])
@@ -309,7 +341,7 @@ class Stimulus:
             if x_symbol is not None and y_symbol is not None:
                 xs[lane], ys[lane] = x_symbol, y_symbol
                 return
-        raise RuntimeError("no symbol on the agreement threshold")
+        raise RuntimeError("no symbol next to the common threshold")
 
     def estimate(self, angle4, magnitude):
         limit = (1 << (ESTIMATE_WIDTH - 1)) - 1
@@ -481,7 +513,7 @@ def build(lanes, seed):
         st.beat(slope=0.0002, forced_slots=many)
         st.beat(slope=0.0002, forced_slots=many, common_at=(many[-1], 1))
 
-    # Pilots next to the agreement threshold, and zero pilots on it
+    # Pilots next to the threshold of the common test, and zero pilots on it
     for n in range(60):
         st.beat(slope=0.0002, forced_slots=[rng.randrange(lanes)], threshold="zero" if n < 3 else True)
 
@@ -509,6 +541,16 @@ def build(lanes, seed):
         for signal in (1, 0, 0, 1):
             st.beat(slope=0.0002, forced_slots=[rng.randrange(lanes)], signal=signal)
             st.bubble()
+
+    # One polarization turned at one pilot and the other by the same step before the next, so that the
+    # confirmation of the first wins over the common rotation and the second follows a pilot later
+    for turns in (1, 3, 2):
+        lane = rng.randrange(lanes)
+        st.rot_x = (st.rot_x + turns) % 4
+        st.beat(slope=0.0002, forced_slots=[lane], pilot_noise=2.0)
+        st.rot_y = (st.rot_y + turns) % 4
+        for _ in range(3):
+            st.beat(slope=0.0002, forced_slots=[lane], pilot_noise=2.0)
 
     # A common step ahead of every pilot of a beat, so that each of them corrects
     for step in (1, 3, 2):
@@ -598,11 +640,15 @@ def main():
     print("%d items, %d beats" % (len(items), beats))
     for key in sorted(stats):
         print("  %-32s %d" % (key, stats[key]))
-    needed = ["agree", "disagree", "zero estimate", "crossing up at lane 0", "crossing down at lane 0",
+    needed = ["common", "apart", "zero estimate", "crossing up at lane 0", "crossing down at lane 0",
               "common correction 1", "common correction 2", "common correction 3",
               "X correction 1", "X correction 2", "X correction 3",
               "Y correction 1", "Y correction 2", "Y correction 3",
-              "agreement at threshold -1", "agreement at threshold 0", "agreement at threshold 1",
+              "margin at threshold -1, weight 16", "margin at threshold 0, weight 16",
+              "margin at threshold 1, weight 16", "margin at threshold -1, weight 2",
+              "margin at threshold 1, weight 2", "confirmation ahead of an equal rotation",
+              "two different rotations, common", "two different rotations, apart",
+              "pending left by a common rotation",
               "pilots without signal", "pending kept without signal",
               "judged 0", "judged 1", "judged 2", "slip pilots 0", "slip pilots 1", "slip pilots 2",
               "pilot errors 0", "pilot errors 1", "pilot errors 2", "pilot errors 3", "pilot errors 4",
