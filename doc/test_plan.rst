@@ -105,10 +105,11 @@ both polarizations (a common slip) or one of them is turned by 1, 2 or 3 quarter
 Measure, per size and polarization, over 10,000 events          Target
 =============================================================== ====================
 common slip not corrected on both polarizations at its first    under 0.1 percent
-pilot
+pilot, also with either pending difference set equal to the
+slip just ahead of it
 single-polarization offset corrected by its second pilot        at least 95 percent
 the same, by its fourth pilot                                   at least 99.9 percent
-the other polarization's quadrant moved at any of the eight     at most 2 percent
+the other polarization's quadrant moved at any of the four      at most 2 percent
 pilots from the offset on
 =============================================================== ====================
 

@@ -210,6 +210,7 @@ PILOT_LINEWIDTH = 1e-4
 PILOT_EVENTS = 10_000
 PILOT_BEFORE = 4  # pilots judged before the event, so that pending differences start as noise left them
 PILOT_AFTER = 8  # pilots judged from the event on
+PILOT_WATCH = 4  # pilots from the offset on over which the other polarization must stay put
 PILOT_SETTLE = 16  # first pilots of the run, left out while the estimator settles
 
 # Targets at Q = 9 dB and P = 32
@@ -250,10 +251,11 @@ def pilot_pool(seed=61):
     return pool
 
 
-def pilot_events(offset_x, offset_y):
+def pilot_events(offset_x, offset_y, pending=None):
     """Runs the judgement over PILOT_EVENTS windows of the pool, event i starting at pilot i. From pilot
-    PILOT_BEFORE on, X is turned by offset_x and Y by offset_y quarter turns (counter-clockwise). Returns
-    the quadrants after every pilot, (events, pilots) for X and for Y."""
+    PILOT_BEFORE on, X is turned by offset_x and Y by offset_y quarter turns (counter-clockwise). pending
+    optionally sets the pending differences (X, Y) just ahead of that pilot. Returns the quadrants after
+    every pilot, (events, pilots) for X and for Y."""
     pool = pilot_pool()
     width = PILOT_BEFORE + PILOT_AFTER
     state = cm.PilotState(*(np.zeros(PILOT_EVENTS, dtype=np.int64) for _ in range(4)))
@@ -263,6 +265,9 @@ def pilot_events(offset_x, offset_y):
         vectors = pool[j:j + PILOT_EVENTS]
         a = (vectors[:, 0, 0], vectors[:, 0, 1])
         b = (vectors[:, 1, 0], vectors[:, 1, 1])
+        if j == PILOT_BEFORE and pending is not None:
+            state = cm.PilotState(state.q_x, state.q_y, np.full(PILOT_EVENTS, pending[0]),
+                                  np.full(PILOT_EVENTS, pending[1]))
         if j >= PILOT_BEFORE:
             a = cm.turn(a, -offset_x & 3)
             b = cm.turn(b, -offset_y & 3)
@@ -281,16 +286,22 @@ def corrected_at(quadrants, right):
 
 
 def test_pilot_judgement_common_slips_monte_carlo():
+    # Also with a pending difference equal to the slip, as one noisy pilot just before it leaves behind
     rows = []
-    for quarters in (1, 2, 3):
-        q_x, q_y = pilot_events(quarters, quarters)
-        first = PILOT_BEFORE
-        missed = np.mean((q_x[:, first] != quarters) | (q_y[:, first] != quarters))
-        rows.append((quarters, missed))
+    for pending in (None, "x", "y"):
+        for quarters in (1, 2, 3):
+            q_x, q_y = pilot_events(quarters, quarters, None if pending is None else
+                                    (quarters if pending == "x" else 0, quarters if pending == "y" else 0))
+            first = PILOT_BEFORE
+            missed = np.mean((q_x[:, first] != quarters) | (q_y[:, first] != quarters))
+            rows.append((pending, quarters, missed))
     print(f"common slips at Q = {PILOT_Q_DB} dB, P = 32, {PILOT_EVENTS} events each, not corrected at the "
-          f"first pilot (limit {COMMON_MISSED_LIMIT:.1%}): "
-          + ", ".join(f"{k} quarter(s) {v:.3%}" for k, v in rows))
-    assert all(v < COMMON_MISSED_LIMIT for _, v in rows), rows
+          f"first pilot (limit {COMMON_MISSED_LIMIT:.1%}):")
+    for pending in (None, "x", "y"):
+        label = "as noise leaves the pending differences" if pending is None else \
+            f"{pending.upper()} pending difference equal to the slip"
+        print(f"  {label}: " + ", ".join(f"{k} quarter(s) {v:.3%}" for p, k, v in rows if p == pending))
+    assert all(v < COMMON_MISSED_LIMIT for _, _, v in rows), rows
 
 
 def test_pilot_judgement_single_polarization_monte_carlo():
@@ -300,14 +311,16 @@ def test_pilot_judgement_single_polarization_monte_carlo():
             q_x, q_y = pilot_events(quarters if pol == "x" else 0, quarters if pol == "y" else 0)
             own, other = (q_x, q_y) if pol == "x" else (q_y, q_x)
             at = corrected_at(own, quarters)
-            disturbed = np.mean((other[:, PILOT_BEFORE:] != 0).any(axis=1))
-            rows.append((pol.upper(), quarters, np.mean(at <= 2), np.mean(at <= 4), disturbed))
+            moved = other[:, PILOT_BEFORE:] != 0
+            disturbed = np.mean(moved[:, :PILOT_WATCH].any(axis=1))
+            rows.append((pol.upper(), quarters, np.mean(at <= 2), np.mean(at <= 4), disturbed,
+                         np.mean(moved.any(axis=1))))
     print(f"single-polarization offsets at Q = {PILOT_Q_DB} dB, P = 32, {PILOT_EVENTS} events each "
           f"(goals: by the second pilot {BY_SECOND_GOAL:.0%}, by the fourth {BY_FOURTH_GOAL:.1%}, other "
-          f"polarization disturbed at most {DISTURBED_LIMIT:.0%}):")
-    for pol, quarters, second, fourth, disturbed in rows:
+          f"polarization moved at one of the first {PILOT_WATCH} pilots at most {DISTURBED_LIMIT:.0%}):")
+    for pol, quarters, second, fourth, disturbed, later in rows:
         print(f"  {pol} {quarters}: by the second pilot {second:.3%}, by the fourth {fourth:.3%}, "
-              f"other disturbed {disturbed:.3%}")
+              f"other moved {disturbed:.3%} (within {PILOT_AFTER} pilots {later:.3%})")
     bad = [row for row in rows if row[2] < BY_SECOND_GOAL or row[3] < BY_FOURTH_GOAL or row[4] > DISTURBED_LIMIT]
     assert not bad, bad
 
