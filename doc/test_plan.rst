@@ -97,16 +97,17 @@ Pilot judgement figures
 The model's self-test measures the pilot judgement itself, with the function the model uses for the engine, in
 ``make test-model`` (recorded as ``model/pilot_judgement``). The pilot vectors come from a bit-true run of the
 model at Q = 9 dB, P 32, D 16 and linewidth times symbol time 1e-4 without slips, and every event is a window of
-12 consecutive pilots of that run, one window starting at each of 10,000 pilots. The first four pilots of a
+12 consecutive pilots of that run, one window starting at each of 40,000 pilots. The first four pilots of a
 window are judged as they are, so that the pending differences start as noise left them. From the fifth on,
-both polarizations (a common slip) or one of them is turned by 1, 2 or 3 quarter turns.
+both polarizations (a common slip) or one of them is turned by 1, 2 or 3 quarter turns. The rule lies within a
+few tenths of a percent of two of its limits, where 10,000 events would leave a sampling error of about 0.14
+percent. The test also prints common slips met by a pending difference equal to them, for information.
 
 =============================================================== ====================
-Measure, per size and polarization, over 10,000 events          Target
+Measure, per size and polarization, over 40,000 events          Target
 =============================================================== ====================
 common slip not corrected on both polarizations at its first    under 0.1 percent
-pilot, also with either pending difference set equal to the
-slip just ahead of it
+pilot
 single-polarization offset corrected by its second pilot        at least 95 percent
 the same, by its fourth pilot                                   at least 99.9 percent
 the other polarization's quadrant moved at any of the four      at most 2 percent

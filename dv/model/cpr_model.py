@@ -795,7 +795,7 @@ def judge_pilot(a0, b0, state):
     weight = pick((r_x == 0) | (r_y == 0), 16, 2)
     confirm_x = (r_x != 0) & (r_x == state.pend_x)
     confirm_y = (r_y != 0) & (r_y == state.pend_y)
-    common = (confirm_x == 0) & (confirm_y == 0) & (weight * margin * margin <= power)
+    common = (r_x == r_y) | ((confirm_x == 0) & (confirm_y == 0) & (weight * margin * margin <= power))
 
     turn_x = pick(common, r_s, pick(confirm_x, r_x, 0))
     turn_y = pick(common, r_s, pick(confirm_y, r_y, 0))

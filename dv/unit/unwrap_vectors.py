@@ -158,11 +158,13 @@ class UnwrapModel:
             score = power - weight * margin * margin
             confirm_x = rx != 0 and rx == self.pending_x
             confirm_y = ry != 0 and ry == self.pending_y
-            common = not confirm_x and not confirm_y and score >= 0
+            common = rx == ry or (not confirm_x and not confirm_y and score >= 0)
             if score in (-1, 0, 1) and not (confirm_x or confirm_y):
                 self.note("margin at threshold %d, weight %d" % (score, weight))
-            if (confirm_x or confirm_y) and score >= 0 and rx == ry:
-                self.note("confirmation ahead of an equal rotation")
+            if (confirm_x or confirm_y) and rx == ry:
+                self.note("confirmation met by an equal rotation")
+            if (confirm_x or confirm_y) and rx != ry and score >= 0:
+                self.note("confirmation ahead of the common test")
             if rx != 0 and ry != 0 and rx != ry:
                 self.note("two different rotations, %s" % ("common" if common else "apart"))
             judged += 1
@@ -543,7 +545,7 @@ def build(lanes, seed):
             st.bubble()
 
     # One polarization turned at one pilot and the other by the same step before the next, so that the
-    # confirmation of the first wins over the common rotation and the second follows a pilot later
+    # pending difference of the first meets a common slip
     for turns in (1, 3, 2):
         lane = rng.randrange(lanes)
         st.rot_x = (st.rot_x + turns) % 4
@@ -646,7 +648,8 @@ def main():
               "Y correction 1", "Y correction 2", "Y correction 3",
               "margin at threshold -1, weight 16", "margin at threshold 0, weight 16",
               "margin at threshold 1, weight 16", "margin at threshold -1, weight 2",
-              "margin at threshold 1, weight 2", "confirmation ahead of an equal rotation",
+              "margin at threshold 1, weight 2", "confirmation met by an equal rotation",
+              "confirmation ahead of the common test",
               "two different rotations, common", "two different rotations, apart",
               "pending left by a common rotation",
               "pilots without signal", "pending kept without signal",
