@@ -322,6 +322,12 @@ def test_pilot_judgement_single_polarization_monte_carlo():
     for pol, quarters, second, fourth, disturbed, later in rows:
         print(f"  {pol} {quarters}: by the second pilot {second:.3%}, by the fourth {fourth:.3%}, "
               f"other moved {disturbed:.3%} (within {PILOT_AFTER} pilots {later:.3%})")
+    # Without any offset, for information: the design expects about one move in 10^4 to 10^5 judged pilots
+    q_x, q_y = pilot_events(0, 0)
+    moved = np.diff(np.c_[np.zeros(PILOT_EVENTS, np.int64), q_x], axis=1) != 0
+    moved |= np.diff(np.c_[np.zeros(PILOT_EVENTS, np.int64), q_y], axis=1) != 0
+    moves = int(moved.sum())
+    print(f"  without offset: {moves} of {moved.size} judged pilots move a quadrant ({moves / moved.size:.1e})")
     bad = [row for row in rows if row[2] < BY_SECOND_GOAL or row[3] < BY_FOURTH_GOAL or row[4] > DISTURBED_LIMIT]
     assert not bad, bad
 
