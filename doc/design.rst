@@ -127,11 +127,11 @@ of that section. Only lane 47 has feedback, and it reaches back exactly one beat
 F(48m + k) = β^(k+1) F(48m - 1) + P(k). B is a suffix scan over the beat, L(k), plus the head of the next
 beat: B(48m + k) = L(k) + β^(48-k) H'(0), where H'(i) is the backward sum over lanes i to D_MAX of beat m + 1.
 
-Bit-true form. All filter values are integers in units of 2^-3 of the U LSB, the coefficient b[j] is
+Bit-true form. All filter values are integers in units of 2^-6 of the U LSB, the coefficient b[j] is
 ``BETA[j]`` (b[j] is β^j in units of 2^-18), and each polarization-joint component (real and imaginary) is
 filtered alike. For beat m with N = LANES lanes (48 in the full build, 12 in the layout build):
 
-1. Inputs: u[k] = U(Nm + k) * 8.
+1. Inputs: u[k] = U(Nm + k) * 64.
 
 2. Scan: the Brent-Kung scan ``BK(x)`` of an array x of n entries runs, for s = 0, 1, ... while 2^(s+1) <= n,
    the up-sweep step x[k] += mulr(x[k - 2^s], b[2^s]) for every k = 2^(s+1) - 1 + a 2^(s+1) < n (a >= 0),
@@ -142,7 +142,7 @@ filtered alike. For beat m with N = LANES lanes (48 in the full build, 12 in the
 3. Forward scan P = BK(u). Suffix scan L = reverse(BK(reverse(u))). Head scan H = reverse(BK(reverse(u[0 ..
    D_MAX]))), so H[i] = sum_{j=i..D_MAX} β^(j-i) u[j] with the scan's own rounding.
 
-4. Broadcast and loop: F[k] = sat(mulr(f, b[k + 1]) + P[k], 24) for every k, where f is the state. Then f
+4. Broadcast and loop: F[k] = sat(mulr(f, b[k + 1]) + P[k], 27) for every k, where f is the state. Then f
    takes F[N - 1]. The state is 0 after reset.
 
 5. Look-ahead is used when beat m + 1 is near and does not carry an estimator switch. Its head scan H' and its
@@ -164,12 +164,26 @@ filtered alike. For beat m with N = LANES lanes (48 in the full build, 12 in the
       Bd    = L[k + d + 1]          if k + d + 1 <= N - 1, else 0
       S[k]  = F[k] + B[k] - u[k] + mulr(Fd - Bd, b[d + 1])
 
-6. Output: the estimate is sat(rnd(S[k], 6), 20) for each component.
+6. Output: the estimate is sat(rnd(S[k], 9), 20) for each component.
 
 D is the ``EST.LAG`` setting, limited to D_MAX. Only F saturates. Every other value fits its register for any
-coefficient table, because a scan spans at most N lanes. The output saturation never acts with these widths. When an estimator switch changes the U shift from
-s_old to s_new, the state becomes f' = rnd(f, s_new - s_old) for a larger shift and sat(f * 2^(s_old -
-s_new), 24) for a smaller one, before the switching beat is filtered.
+coefficient table, because a scan spans at most N lanes. The output saturation never acts with these widths.
+When an estimator switch changes the U shift from s_old to s_new, the state becomes f' = rnd(f, s_new - s_old)
+for a larger shift and sat(f * 2^(s_old - s_new), 27) for a smaller one, before the switching beat is
+filtered.
+
+The filter carries six guard bits below the U LSB, so that it stays within one output LSB of the serial
+direct form with the exact pole (``make test-model``). On a steady input the scan rounding errors do not
+average out, because every beat repeats the same products, and the beat loop multiplies their sum by up to
+1 / (1 - β^48), about 6 at β = 255/256. The 18-bit coefficients add an error of their own that grows towards
+the largest pole, so the arithmetic has to stay well below half an output LSB there.
+
+The rescale of a switch is kept out of the beat loop, which holds only the multiply-add of step 4, its
+saturation and a select. Beside the loop, a second multiply-add on lane N - 1 forms the next state already
+rescaled for the U-shift change of the beat behind, with the half of rnd(f, s_new - s_old) placed in its
+addend above the product's own rounding bit, where it gives the same result. The saturation of F is read
+from the wide sum of the loop. In a gap the copy is refreshed from the held state, and the switching beat
+then starts from the copy instead of f, which is exactly the rule above.
 
 Root and cycle count
 ~~~~~~~~~~~~~~~~~~~~
