@@ -47,7 +47,7 @@ Arithmetic
 This section is the bit-true definition of the engine. The reference model implements it in integers, and the
 RTL must agree with it bit for bit. ``rnd(v, s)`` is ``(v + 2^(s-1)) >> s`` for s > 0 and v for s = 0, where
 ``>>`` is an arithmetic shift (floor). ``sat(v, w)`` clips v to the signed w-bit range. ``mulr(a, b)`` is
-``rnd(a * b, 18)`` for a signed a and an 18-bit unsigned coefficient b. Symbol n is lane k of beat m with
+``rnd(a * b, 20)`` for a signed a and a 20-bit unsigned coefficient b. Symbol n is lane k of beat m with
 n = 48 m + k (N m + k with N lanes). Every recursion advances only on accepted beats.
 
 Sine and cosine
@@ -128,7 +128,7 @@ F(48m + k) = β^(k+1) F(48m - 1) + P(k). B is a suffix scan over the beat, L(k),
 beat: B(48m + k) = L(k) + β^(48-k) H'(0), where H'(i) is the backward sum over lanes i to D_MAX of beat m + 1.
 
 Bit-true form. All filter values are integers in units of 2^-6 of the U LSB, the coefficient b[j] is
-``BETA[j]`` (b[j] is β^j in units of 2^-18), and each polarization-joint component (real and imaginary) is
+``BETA[j]`` (b[j] is β^j in units of 2^-20), and each polarization-joint component (real and imaginary) is
 filtered alike. For beat m with N = LANES lanes (48 in the full build, 12 in the layout build):
 
 1. Inputs: u[k] = U(Nm + k) * 64.
@@ -170,20 +170,23 @@ D is the ``EST.LAG`` setting, limited to D_MAX. Only F saturates. Every other va
 coefficient table, because a scan spans at most N lanes. The output saturation never acts with these widths.
 When an estimator switch changes the U shift from s_old to s_new, the state becomes f' = rnd(f, s_new - s_old)
 for a larger shift and sat(f * 2^(s_old - s_new), 27) for a smaller one, before the switching beat is
-filtered.
+filtered. Here f is the state as the previous beat left it, already saturated. A beat that carries a restart
+starts from 0, also when it switches.
 
-The filter carries six guard bits below the U LSB, so that it stays within one output LSB of the serial
-direct form with the exact pole (``make test-model``). On a steady input the scan rounding errors do not
-average out, because every beat repeats the same products, and the beat loop multiplies their sum by up to
-1 / (1 - β^48), about 6 at β = 255/256. The 18-bit coefficients add an error of their own that grows towards
-the largest pole, so the arithmetic has to stay well below half an output LSB there.
+The filter carries six guard bits below the U LSB and 20-bit coefficients, so that it stays within one output
+LSB of the serial direct form with the exact pole (``make test-model``). On a steady input the rounding errors
+do not average out, because every beat repeats the same products, and the beat loop multiplies their sum by
+up to 1 / (1 - β^48), about 6 at β = 255/256. This holds for the coefficients' own rounding too, and that
+error grows with the amplitude of U, so at the largest pole and a full-scale U an 18-bit table alone would
+exceed the limit.
 
 The rescale of a switch is kept out of the beat loop, which holds only the multiply-add of step 4, its
 saturation and a select. Beside the loop, a second multiply-add on lane N - 1 forms the next state already
 rescaled for the U-shift change of the beat behind, with the half of rnd(f, s_new - s_old) placed in its
-addend above the product's own rounding bit, where it gives the same result. The saturation of F is read
-from the wide sum of the loop. In a gap the copy is refreshed from the held state, and the switching beat
-then starts from the copy instead of f, which is exactly the rule above.
+addend above the product's own rounding bit, where it gives the same result. When the loop's wide sum
+saturates, the copy takes the rounded saturated value instead, and for a smaller shift the copy saturates on
+its own top bits. In a gap the copy is refreshed from the held state. The switching beat then starts from the
+copy instead of f, and a restarted beat from 0 whatever the copy holds.
 
 Root and cycle count
 ~~~~~~~~~~~~~~~~~~~~
