@@ -16,9 +16,9 @@ package cpr_pkg;
   localparam int unsigned SampleWidth = 8;  // input and output I or Q
   localparam int unsigned SymbolWidth = 10;  // frequency-derotated I or Q, half-LSB units
   localparam int unsigned TermWidth = 12;  // joint fourth-power term U
-  localparam int unsigned CoefWidth = 18;  // beta powers, unsigned fraction
-  localparam int unsigned GuardBits = 3;  // filter guard bits below the U LSB
-  localparam int unsigned StateWidth = 24;  // filter state F
+  localparam int unsigned CoefWidth = 20;  // beta powers, unsigned fraction
+  localparam int unsigned GuardBits = 6;  // filter guard bits below the U LSB
+  localparam int unsigned StateWidth = 27;  // filter state F
   localparam int unsigned EstimateWidth = 20;  // filter output S as handed to the root
   localparam int unsigned PhaseWidth = 24;  // frequency accumulator, turns
   localparam int unsigned DeltaWidth = 22;  // frequency offset per symbol, turns
