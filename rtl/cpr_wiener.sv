@@ -98,13 +98,6 @@ module cpr_wiener #(
     return state_t'(value);
   endfunction
 
-  function automatic estimate_t saturate_estimate(sum_t value);
-    if (value > sum_t'(2 ** (EstimateWidth - 1) - 1))
-      return estimate_t'(2 ** (EstimateWidth - 1) - 1);
-    if (value < -sum_t'(2 ** (EstimateWidth - 1))) return estimate_t'(-(2 ** (EstimateWidth - 1)));
-    return estimate_t'(value);
-  endfunction
-
   logic active_q;
   coef_set_t [1:0] coef_set_q;
   coef_set_t loaded_set;
@@ -170,6 +163,7 @@ module cpr_wiener #(
   logic look_ahead;
   logic look_ahead_early_q;
   logic [1:0] window_offset_early_q;
+  logic [WindowDepth:1] head_select_q;
   head_row_t successor_head;
   back_row_t back_next;
   back_row_t back_q;
@@ -177,9 +171,11 @@ module cpr_wiener #(
   logic look_ahead_q;
   logic [1:0] window_offset_q;
 
-  lag_t lag;
   coef_row_t lag_beta;
-  lag_t [Lanes-1:0] lane_lag;
+  lag_t lag_early;
+  lag_t [Lanes-1:0] lane_lag_early;
+  logic [Lanes-1:0][DMax:0] lag_select_q;
+  logic [WindowDepth:1] successor_select_q;
   state_row_t successor_state;
   diff_row_t diff_next;
   diff_row_t diff_q;
@@ -534,18 +530,21 @@ module cpr_wiener #(
     if (!rst_ni) begin
       look_ahead_early_q <= 1'b0;
       window_offset_early_q <= '0;
+      head_select_q <= '0;
     end else if (advance_i) begin
       look_ahead_early_q <= look_ahead;
       window_offset_early_q <= window_offset;
+      for (int offset = 1; offset <= WindowDepth; offset++) begin
+        head_select_q[offset] <= look_ahead && window_offset == 2'(offset);
+      end
     end
   end
 
   always_comb begin
     successor_head = '0;
     for (int offset = 1; offset <= WindowDepth; offset++) begin
-      if (look_ahead_early_q && window_offset_early_q == 2'(offset)) begin
-        successor_head = head_tap[offset];
-      end
+      successor_head = successor_head |
+          ({$bits(head_row_t) {head_select_q[offset]}} & head_tap[offset]);
     end
   end
 
@@ -565,13 +564,36 @@ module cpr_wiener #(
     end
   end
 
+  // Lag of each lane, decoded one-hot a stage early together with the successor's offset
+  assign lag_early = coef_set_q[set_q[WindowStage-1]].lag;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (look_ahead_early_q || (int'(lag_early) + lane <= Lanes - 1)) begin
+        lane_lag_early[lane] = lag_early;
+      end else begin
+        lane_lag_early[lane] = lag_t'(Lanes - 1 - lane);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_ahead_q <= 1'b0;
       window_offset_q <= '0;
+      successor_select_q <= '0;
+      lag_select_q <= '0;
     end else if (advance_i) begin
       look_ahead_q <= look_ahead_early_q;
       window_offset_q <= window_offset_early_q;
+      for (int offset = 1; offset <= WindowDepth; offset++) begin
+        successor_select_q[offset] <= window_offset_early_q == 2'(offset);
+      end
+      for (int lane = 0; lane < Lanes; lane++) begin
+        for (int distance = 0; distance <= DMax; distance++) begin
+          lag_select_q[lane][distance] <= lane_lag_early[lane] == lag_t'(distance);
+        end
+      end
     end
   end
 
@@ -583,28 +605,20 @@ module cpr_wiener #(
   end
 
   // Lag terms: pick F(n+d) and B(n+d+1) for each lane's lag d
-  assign lag = coef_set_q[set_q[WindowStage]].lag;
   assign lag_beta = coef_set_q[set_q[WindowStage]].beta;
 
   always_comb begin
-    successor_state = state_row_q[WindowStage-1];
-    for (int offset = 2; offset <= WindowDepth; offset++) begin
-      if (window_offset_q == 2'(offset)) begin
-        successor_state = state_row_q[WindowStage-offset];
-      end
+    successor_state = '0;
+    for (int offset = 1; offset <= WindowDepth; offset++) begin
+      successor_state = successor_state |
+          ({$bits(state_row_t) {successor_select_q[offset]}} & state_row_q[WindowStage-offset]);
     end
 
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (look_ahead_q || (int'(lag) + lane <= Lanes - 1)) begin
-        lane_lag[lane] = lag;
-      end else begin
-        lane_lag[lane] = lag_t'(Lanes - 1 - lane);
-      end
-      lag_coef_next[lane] = lag_beta[0];
-      for (int distance = 1; distance <= DMax; distance++) begin
-        if (lane_lag[lane] == lag_t'(distance)) begin
-          lag_coef_next[lane] = lag_beta[distance];
-        end
+      lag_coef_next[lane] = '0;
+      for (int distance = 0; distance <= DMax; distance++) begin
+        lag_coef_next[lane] = lag_coef_next[lane] |
+            ({CoefWidth{lag_select_q[lane][distance]}} & lag_beta[distance]);
       end
     end
 
@@ -615,17 +629,19 @@ module cpr_wiener #(
         far_state = '0;
         far_back  = '0;
         for (int distance = 0; distance <= DMax; distance++) begin
-          if (lane_lag[lane] == lag_t'(distance)) begin
-            if (lane + distance <= Lanes - 1) begin
-              far_state = state_row_q[WindowStage][component][lane+distance];
-            end else begin
-              far_state = successor_state[component][lane+distance-Lanes];
-            end
-            if (lane + distance + 1 <= Lanes - 1) begin
-              far_back = back_q[component][lane+distance+1];
-            end else begin
-              far_back = back_t'(successor_head_q[component][lane+distance+1-Lanes]);
-            end
+          if (lane + distance <= Lanes - 1) begin
+            far_state = far_state | ({StateWidth{lag_select_q[lane][distance]}} &
+                state_row_q[WindowStage][component][lane+distance]);
+          end else begin
+            far_state = far_state | ({StateWidth{lag_select_q[lane][distance]}} &
+                successor_state[component][lane+distance-Lanes]);
+          end
+          if (lane + distance + 1 <= Lanes - 1) begin
+            far_back = far_back | ({BackWidth{lag_select_q[lane][distance]}} &
+                back_q[component][lane+distance+1]);
+          end else begin
+            far_back = far_back | ({BackWidth{lag_select_q[lane][distance]}} &
+                back_t'(successor_head_q[component][lane+distance+1-Lanes]));
           end
         end
         diff_next[component][lane] = diff_t'(far_state) - diff_t'(far_back);
@@ -644,7 +660,8 @@ module cpr_wiener #(
     end
   end
 
-  // Output: the rounding half of rnd(S, 6) already sits in the sum
+  // Output: the rounding half of rnd(S, 9) already sits in the sum. The saturation to the estimate width
+  // is left out, because these widths never reach it, and an assertion below watches that.
   for (genvar component = 0; component < Components; component++) begin : g_output
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       cpr_mac #(
@@ -663,8 +680,8 @@ module cpr_wiener #(
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        estimate_q[lane].re <= saturate_estimate(estimate_sum[0][lane] >>> EstimateShift);
-        estimate_q[lane].im <= saturate_estimate(estimate_sum[1][lane] >>> EstimateShift);
+        estimate_q[lane].re <= estimate_t'(estimate_sum[0][lane] >>> EstimateShift);
+        estimate_q[lane].im <= estimate_t'(estimate_sum[1][lane] >>> EstimateShift);
       end
     end
   end
@@ -685,12 +702,22 @@ module cpr_wiener #(
 
   logic old_set_in_flight;
   logic successor_in_window_near;
+  logic estimate_in_range;
 
   always_comb begin
     old_set_in_flight = 1'b0;
     for (int stage = 1; stage < Stages; stage++) begin
       if (valid_q[stage] && set_q[stage] != active_q) begin
         old_set_in_flight = 1'b1;
+      end
+    end
+    estimate_in_range = 1'b1;
+    for (int component = 0; component < Components; component++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if ((estimate_sum[component][lane] >>> EstimateShift) !=
+            sum_t'(estimate_t'(estimate_sum[component][lane] >>> EstimateShift))) begin
+          estimate_in_range = 1'b0;
+        end
       end
     end
     successor_in_window_near = 1'b0;
@@ -711,6 +738,9 @@ module cpr_wiener #(
   a_broadcast_follows_loop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[ScanStages] |-> broadcast_start == state_start);
+  a_estimate_never_saturates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i && valid_q[Stages-1] |-> estimate_in_range);
   a_look_ahead_needs_near_successor :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       look_ahead_q |-> successor_in_window_near);
