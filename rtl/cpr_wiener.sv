@@ -1,5 +1,5 @@
 // Look-ahead Wiener phase filter over the joint fourth-power terms of a beat.
-// Each beat runs a forward, a backward and a head Brent-Kung scan, then one loop stage turns the forward
+// Each beat runs a forward, a backward and a head Brent-Kung scan, then the loop stage turns the forward
 // scan into the causal sums F with the state f carried from beat to beat. The anticausal sums B and the
 // lag terms take the head scan and the first F values of the next beat when it arrived near, and are
 // finished within the beat otherwise. Coefficient sets travel with the beats as a one-bit set tag. A
@@ -40,6 +40,7 @@ module cpr_wiener #(
   localparam int unsigned WindowDepth = CFG.gap_slack + 1;
   localparam int unsigned ScanStages = 10;
   localparam int unsigned LoopStage = ScanStages + 1;
+  localparam int unsigned EarlyLanes = DMax;
   localparam int unsigned WindowStage = 14;
   localparam int unsigned LagStage = WindowStage + 1;
   localparam int unsigned Stages = LatencyWiener;
@@ -130,6 +131,7 @@ module cpr_wiener #(
   state_pair_t state_start;
   loop_sum_pair_t loop_sum;
   state_row_t state_next;
+  state_row_t state_late;
 
   shift_t next_shift;
   shift_t next_old_shift;
@@ -400,21 +402,61 @@ module cpr_wiener #(
           ({StateWidth{start_limit_q[component]}} & copy_limit_q[component]);
     end
 
+    // Lanes from EarlyLanes up to the last but one are needed neither by the loop nor as a successor's
+    // look-ahead, so they are computed a stage later from registered inputs, off the start select.
+    if (EarlyLanes < Lanes - 1) begin : g_late_start
+      state_t start_q;
+
+      always_ff @(posedge clk_i) begin
+        if (advance_i) begin
+          start_q <= broadcast_start[component];
+        end
+      end
+    end
+
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       loop_sum_t sum;
 
-      cpr_mac #(
-          .ValueWidth (StateWidth),
-          .AddendWidth(ScanWidth),
-          .SumWidth   (StateWidth + 1)
-      ) u_mac (
-          .value_i (lane == Lanes - 1 ? state_start[component] : broadcast_start[component]),
-          .coef_i  (loop_beta_q[lane]),
-          .addend_i(prefix[component][lane]),
-          .sum_o   (sum)
-      );
+      if (lane < EarlyLanes || lane == Lanes - 1) begin : g_early
+        cpr_mac #(
+            .ValueWidth (StateWidth),
+            .AddendWidth(ScanWidth),
+            .SumWidth   (StateWidth + 1)
+        ) u_mac (
+            .value_i (lane == Lanes - 1 ? state_start[component] : broadcast_start[component]),
+            .coef_i  (loop_beta_q[lane]),
+            .addend_i(prefix[component][lane]),
+            .sum_o   (sum)
+        );
 
-      assign state_next[component][lane] = saturate_state(sum);
+        assign state_next[component][lane] = saturate_state(sum);
+        assign state_late[component][lane] = '0;
+      end else begin : g_late
+        coef_t beta_q;
+        scan_t prefix_q;
+
+        always_ff @(posedge clk_i) begin
+          if (advance_i) begin
+            beta_q   <= loop_beta_q[lane];
+            prefix_q <= prefix[component][lane];
+          end
+        end
+
+        cpr_mac #(
+            .ValueWidth (StateWidth),
+            .AddendWidth(ScanWidth),
+            .SumWidth   (StateWidth + 1)
+        ) u_mac (
+            .value_i (g_late_start.start_q),
+            .coef_i  (beta_q),
+            .addend_i(prefix_q),
+            .sum_o   (sum)
+        );
+
+        assign state_next[component][lane] = '0;
+        assign state_late[component][lane] = saturate_state(sum);
+      end
+
       if (lane == Lanes - 1) begin : g_last
         assign loop_sum[component] = sum;
       end
@@ -485,6 +527,11 @@ module cpr_wiener #(
       state_row_q[LoopStage] <= state_next;
       for (int stage = LoopStage + 1; stage <= WindowStage; stage++) begin
         state_row_q[stage] <= state_row_q[stage-1];
+      end
+      for (int component = 0; component < Components; component++) begin
+        for (int lane = EarlyLanes; lane < Lanes - 1; lane++) begin
+          state_row_q[LoopStage+1][component][lane] <= state_late[component][lane];
+        end
       end
       head_q[LoopStage] <= head;
       for (int stage = LoopStage + 1; stage <= WindowStage - 2; stage++) begin
