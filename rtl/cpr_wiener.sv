@@ -1,10 +1,9 @@
 // Look-ahead Wiener phase filter over the joint fourth-power terms of a beat.
-// Each beat runs a forward, a backward and a head Brent-Kung scan, then the loop stage turns the forward
-// scan into the causal sums F with the state f carried from beat to beat. The anticausal sums B and the
-// lag terms take the head scan and the first F values of the next beat when it arrived near, and are
-// finished within the beat otherwise. Coefficient sets travel with the beats as a one-bit set tag. A
-// restarted beat starts the loop from a zero state and a switching beat from a copy of the state rescaled
-// beside the loop, and neither lends look-ahead.
+// Each beat runs a forward, a backward and a head Brent-Kung scan, and the loop stage then turns the forward
+// scan into the causal sums F with the state carried from beat to beat. The anticausal sums B and the lag
+// terms take the head scan and the first F values of the next beat when it arrived near, and are finished
+// within the beat otherwise. A restarted beat starts the loop from zero and a switching beat from a copy of
+// the state rescaled beside the loop, and neither lends look-ahead.
 module cpr_wiener #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
