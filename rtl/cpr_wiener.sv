@@ -1,9 +1,9 @@
 // Look-ahead Wiener phase filter over the joint fourth-power terms of a beat.
-// Each beat runs a forward, a backward and a head Brent-Kung scan, then one loop stage turns the forward
-// scan into the causal sums F with the state f carried from beat to beat. The anticausal sums B and the
-// lag terms take the head scan and the first F values of the next beat when it arrived near, and are
-// finished within the beat otherwise. Coefficient sets travel with the beats as a one-bit set tag. A
-// restarted beat starts the loop from a zero state and, like a switching beat, lends no look-ahead.
+// Each beat runs a forward, a backward and a head Brent-Kung scan, and the loop stage then turns the forward
+// scan into the causal sums F with the state carried from beat to beat. The anticausal sums B and the lag
+// terms take the head scan and the first F values of the next beat when it arrived near, and are finished
+// within the beat otherwise. A restarted beat starts the loop from zero and a switching beat from a copy of
+// the state rescaled beside the loop, and neither lends look-ahead.
 module cpr_wiener #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
@@ -39,6 +39,7 @@ module cpr_wiener #(
   localparam int unsigned WindowDepth = CFG.gap_slack + 1;
   localparam int unsigned ScanStages = 10;
   localparam int unsigned LoopStage = ScanStages + 1;
+  localparam int unsigned EarlyLanes = DMax;
   localparam int unsigned WindowStage = 14;
   localparam int unsigned LagStage = WindowStage + 1;
   localparam int unsigned Stages = LatencyWiener;
@@ -50,9 +51,10 @@ module cpr_wiener #(
   localparam int unsigned DiffWidth = StateWidth + 1;
   localparam int unsigned SumWidth = StateWidth + 3;
   localparam int unsigned ShiftWidth = $bits(settings_i.u_shift);
-  localparam int unsigned GrowWidth = StateWidth + 2 ** ShiftWidth;
+  localparam int unsigned Distances = 2 ** ShiftWidth;
+  localparam int unsigned CopyWidth = StateWidth + CoefWidth + 2;
   localparam int unsigned LagWidth = $clog2(DMax + 1);
-  localparam int unsigned EstimateShift = 6;
+  localparam int unsigned EstimateShift = GuardBits + 3;
 
   typedef logic signed [InputWidth-1:0] input_t;
   typedef logic signed [ScanWidth-1:0] scan_t;
@@ -60,7 +62,8 @@ module cpr_wiener #(
   typedef logic signed [StateWidth-1:0] state_t;
   typedef logic signed [DiffWidth-1:0] diff_t;
   typedef logic signed [SumWidth-1:0] sum_t;
-  typedef logic signed [GrowWidth-1:0] grow_t;
+  typedef logic signed [StateWidth:0] loop_sum_t;
+  typedef logic signed [CopyWidth-1:0] copy_t;
   typedef logic [ShiftWidth-1:0] shift_t;
   typedef logic [LagWidth-1:0] lag_t;
 
@@ -70,6 +73,8 @@ module cpr_wiener #(
   typedef back_t [Components-1:0][Lanes-1:0] back_row_t;
   typedef state_t [Components-1:0][Lanes-1:0] state_row_t;
   typedef state_t [Components-1:0] state_pair_t;
+  typedef loop_sum_t [Components-1:0] loop_sum_pair_t;
+  typedef copy_t [Components-1:0] copy_pair_t;
   typedef diff_t [Components-1:0][Lanes-1:0] diff_row_t;
   typedef sum_t [Components-1:0][Lanes-1:0] sum_row_t;
   typedef coef_t [Lanes-1:0] coef_row_t;
@@ -86,29 +91,11 @@ module cpr_wiener #(
       beta: '0
   };
 
-  function automatic state_t saturate_state(grow_t value);
-    if (value > grow_t'(2 ** (StateWidth - 1) - 1)) return state_t'(2 ** (StateWidth - 1) - 1);
-    if (value < -grow_t'(2 ** (StateWidth - 1))) return state_t'(-(2 ** (StateWidth - 1)));
-    return state_t'(value);
-  endfunction
-
-  function automatic estimate_t saturate_estimate(sum_t value);
-    if (value > sum_t'(2 ** (EstimateWidth - 1) - 1))
-      return estimate_t'(2 ** (EstimateWidth - 1) - 1);
-    if (value < -sum_t'(2 ** (EstimateWidth - 1))) return estimate_t'(-(2 ** (EstimateWidth - 1)));
-    return estimate_t'(value);
-  endfunction
-
-  // The state follows a U-shift change: rounded down for a larger shift, saturated up for a smaller one
-  function automatic state_t rescale(state_t value, logic shrink, logic expand, shift_t distance);
-    grow_t grown;
-    grown = grow_t'(value);
-    if (shrink) begin
-      grown = (grown + (grow_t'(1) <<< (distance - 1))) >>> distance;
-    end else if (expand) begin
-      grown = grown <<< distance;
+  function automatic state_t saturate_state(loop_sum_t value);
+    if (value[StateWidth] != value[StateWidth-1]) begin
+      return {value[StateWidth], {(StateWidth - 1) {!value[StateWidth]}}};
     end
-    return saturate_state(grown);
+    return state_t'(value);
   endfunction
 
   logic active_q;
@@ -133,17 +120,39 @@ module cpr_wiener #(
   head_row_t head_q[LoopStage:WindowStage-2];
   head_row_t head_tap[1:WindowDepth];
 
-  logic loop_switch;
-  logic loop_restart;
-  shift_t loop_shift;
-  shift_t loop_old_shift;
-  logic loop_shrink_q;
-  logic loop_expand_q;
-  shift_t loop_distance_q;
+  logic next_switch;
+  logic next_restart;
+  state_pair_t state_after;
+  state_pair_t broadcast_q;
+  state_pair_t broadcast_start;
   coef_row_t loop_beta_q;
   state_pair_t state_q;
   state_pair_t state_start;
+  loop_sum_pair_t loop_sum;
   state_row_t state_next;
+  state_row_t state_late;
+
+  shift_t next_shift;
+  shift_t next_old_shift;
+  logic next_shrink;
+  logic [Distances-1:0] next_select;
+  logic copy_shrink_q;
+  logic [Distances-1:0] copy_select_q;
+  copy_t copy_round_q;
+  copy_t copy_mask_q;
+  state_t copy_high_q;
+  state_t copy_low_q;
+  coef_t copy_coef_q;
+  copy_pair_t copy_sum;
+  state_pair_t copy_next;
+  state_pair_t copy_limit_next;
+  logic [Components-1:0] copy_over_next;
+  state_pair_t copy_q;
+  state_pair_t copy_limit_q;
+  logic start_state_q;
+  logic broadcast_state_q;
+  logic [Components-1:0] start_copy_q;
+  logic [Components-1:0] start_limit_q;
   state_row_t state_row_q[LoopStage:WindowStage];
 
   coef_row_t window_beta_q;
@@ -155,6 +164,7 @@ module cpr_wiener #(
   logic look_ahead;
   logic look_ahead_early_q;
   logic [1:0] window_offset_early_q;
+  logic [WindowDepth:1] head_select_q;
   head_row_t successor_head;
   back_row_t back_next;
   back_row_t back_q;
@@ -162,9 +172,11 @@ module cpr_wiener #(
   logic look_ahead_q;
   logic [1:0] window_offset_q;
 
-  lag_t lag;
   coef_row_t lag_beta;
-  lag_t [Lanes-1:0] lane_lag;
+  lag_t lag_early;
+  lag_t [Lanes-1:0] lane_lag_early;
+  logic [Lanes-1:0][DMax:0] lag_select_q;
+  logic [WindowDepth:1] successor_select_q;
   state_row_t successor_state;
   diff_row_t diff_next;
   diff_row_t diff_q;
@@ -219,9 +231,21 @@ module cpr_wiener #(
 
   assign power = {power_q, power_input};
 
-  // The rescale of the beat loop is decoded a stage early, so that only the shift itself sits in the loop
-  assign loop_shift = coef_set_q[set_q[ScanStages-1]].u_shift;
-  assign loop_old_shift = coef_set_q[!set_q[ScanStages-1]].u_shift;
+  // Rescale of the beat that enters the loop next, decoded while it is one stage short of the copy's
+  // stage. Distance 0 decodes as a growth by nothing, which leaves the state as it is.
+  assign next_shift = coef_set_q[set_q[ScanStages-2]].u_shift;
+  assign next_old_shift = coef_set_q[!set_q[ScanStages-2]].u_shift;
+  assign next_shrink = next_shift > next_old_shift;
+
+  always_comb begin
+    next_select = '0;
+    for (int distance = 0; distance < Distances; distance++) begin
+      if ((next_shrink ? next_shift - next_old_shift : next_old_shift - next_shift) ==
+          shift_t'(distance)) begin
+        next_select[distance] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
@@ -229,12 +253,33 @@ module cpr_wiener #(
       for (int stage = 2; stage < ScanStages; stage++) begin
         power_q[stage] <= power_q[stage-1];
       end
-      loop_beta_q <= coef_set_q[set_q[ScanStages-1]].beta;
-      loop_shrink_q <= loop_shift > loop_old_shift;
-      loop_expand_q <= loop_shift < loop_old_shift;
-      loop_distance_q <= (loop_shift > loop_old_shift) ? loop_shift - loop_old_shift :
-          loop_old_shift - loop_shift;
+      loop_beta_q   <= coef_set_q[set_q[ScanStages-1]].beta;
       window_beta_q <= coef_set_q[set_q[WindowStage-2]].beta;
+    end
+  end
+
+  // Copy terms for the beat one stage short of the loop. The coefficient is 0 in a gap, so that the copy
+  // then rescales the held state, which enters through the addend.
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      copy_shrink_q <= next_shrink;
+      copy_select_q <= next_select;
+      copy_coef_q   <= valid_q[ScanStages-1] ? coef_set_q[set_q[ScanStages-1]].beta[Lanes-1] : '0;
+      copy_round_q  <= copy_t'(2 ** (CoefWidth - 1));
+      copy_high_q   <= state_t'(2 ** (StateWidth - 1) - 1);
+      copy_low_q    <= state_t'(-(2 ** (StateWidth - 1)));
+      copy_mask_q   <= '0;
+      for (int distance = 0; distance < Distances; distance++) begin
+        if (next_select[distance]) begin
+          if (next_shrink) begin
+            copy_round_q <= copy_t'(2 ** (CoefWidth - 1)) + (copy_t'(1) <<< (CoefWidth + distance - 1));
+            copy_high_q <= state_t'(1) <<< (StateWidth - 1 - distance);
+            copy_low_q <= -(state_t'(1) <<< (StateWidth - 1 - distance));
+          end else begin
+            copy_mask_q <= '1 <<< (CoefWidth + StateWidth - 1 - distance);
+          end
+        end
+      end
     end
   end
 
@@ -328,46 +373,151 @@ module cpr_wiener #(
   );
 
   // Beat loop and broadcast
-  assign loop_switch  = valid_q[ScanStages] && info_q[ScanStages].est_switch;
-  assign loop_restart = valid_q[ScanStages] && info_q[ScanStages].restart;
+  assign next_switch  = valid_q[ScanStages-1] && info_q[ScanStages-1].est_switch;
+  assign next_restart = valid_q[ScanStages-1] && info_q[ScanStages-1].restart;
+
+  // Start selects of the beat entering the loop, one-hot and registered so that only the AND-OR of the
+  // select sits in front of the multipliers. A restart wins over a switch.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_state_q <= 1'b1;
+      broadcast_state_q <= 1'b1;
+      start_copy_q <= '0;
+      start_limit_q <= '0;
+    end else if (advance_i) begin
+      start_state_q <= !next_restart && !next_switch;
+      broadcast_state_q <= next_restart || !next_switch;
+      for (int component = 0; component < Components; component++) begin
+        start_copy_q[component]  <= !next_restart && next_switch && !copy_over_next[component];
+        start_limit_q[component] <= !next_restart && next_switch && copy_over_next[component];
+      end
+    end
+  end
 
   for (genvar component = 0; component < Components; component++) begin : g_loop
     always_comb begin
-      if (loop_restart) begin
-        state_start[component] = '0;
-      end else if (loop_switch) begin
-        state_start[component] =
-            rescale(state_q[component], loop_shrink_q, loop_expand_q, loop_distance_q);
-      end else begin
-        state_start[component] = state_q[component];
+      state_start[component] = ({StateWidth{start_state_q}} & state_q[component]) |
+          ({StateWidth{start_copy_q[component]}} & copy_q[component]) |
+          ({StateWidth{start_limit_q[component]}} & copy_limit_q[component]);
+    end
+
+    // Lanes from EarlyLanes up to the last but one are needed neither by the loop nor as a successor's
+    // look-ahead, so they are computed a stage later from registered inputs, off the start select.
+    if (EarlyLanes < Lanes - 1) begin : g_late_start
+      state_t start_q;
+
+      always_ff @(posedge clk_i) begin
+        if (advance_i) begin
+          start_q <= broadcast_start[component];
+        end
       end
     end
 
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-      logic signed [StateWidth:0] sum;
+      loop_sum_t sum;
 
-      cpr_mac #(
-          .ValueWidth (StateWidth),
-          .AddendWidth(ScanWidth),
-          .SumWidth   (StateWidth + 1)
-      ) u_mac (
-          .value_i (state_start[component]),
-          .coef_i  (loop_beta_q[lane]),
-          .addend_i(prefix[component][lane]),
-          .sum_o   (sum)
-      );
+      if (lane < EarlyLanes || lane == Lanes - 1) begin : g_early
+        cpr_mac #(
+            .ValueWidth (StateWidth),
+            .AddendWidth(ScanWidth),
+            .SumWidth   (StateWidth + 1)
+        ) u_mac (
+            .value_i (lane == Lanes - 1 ? state_start[component] : broadcast_start[component]),
+            .coef_i  (loop_beta_q[lane]),
+            .addend_i(prefix[component][lane]),
+            .sum_o   (sum)
+        );
 
-      assign state_next[component][lane] = saturate_state(grow_t'(sum));
+        assign state_next[component][lane] = saturate_state(sum);
+        assign state_late[component][lane] = '0;
+      end else begin : g_late
+        coef_t beta_q;
+        scan_t prefix_q;
+
+        always_ff @(posedge clk_i) begin
+          if (advance_i) begin
+            beta_q   <= loop_beta_q[lane];
+            prefix_q <= prefix[component][lane];
+          end
+        end
+
+        cpr_mac #(
+            .ValueWidth (StateWidth),
+            .AddendWidth(ScanWidth),
+            .SumWidth   (StateWidth + 1)
+        ) u_mac (
+            .value_i (g_late_start.start_q),
+            .coef_i  (beta_q),
+            .addend_i(prefix_q),
+            .sum_o   (sum)
+        );
+
+        assign state_next[component][lane] = '0;
+        assign state_late[component][lane] = saturate_state(sum);
+      end
+
+      if (lane == Lanes - 1) begin : g_last
+        assign loop_sum[component] = sum;
+      end
+    end
+
+    // The copy takes the loop's last lane once more, with the rescale's rounding half added beside the
+    // product's own. Its shift then only selects bits. The saturation is decided here but applied by the
+    // start select, from the loop's wide sum when shrinking and from the copy's own top bits when growing.
+    always_comb begin
+      copy_t addend;
+      copy_t sign;
+      addend = valid_q[ScanStages] ? copy_t'(prefix[component][Lanes-1]) :
+          copy_t'(state_q[component]);
+      copy_sum[component] = copy_t'(state_start[component]) *
+          copy_t'($signed({1'b0, copy_coef_q})) + (addend <<< CoefWidth) + copy_round_q;
+      sign = {CopyWidth{copy_sum[component][CopyWidth-1]}};
+
+      copy_next[component] = '0;
+      for (int distance = 0; distance < Distances; distance++) begin
+        if (copy_select_q[distance]) begin
+          copy_next[component] = copy_next[component] | (copy_shrink_q ?
+              state_t'(copy_sum[component] >>> (CoefWidth + distance)) :
+              state_t'((copy_sum[component] >>> CoefWidth) <<< distance));
+        end
+      end
+
+      if (copy_shrink_q) begin
+        copy_over_next[component] = valid_q[ScanStages] &&
+            (loop_sum[component][StateWidth] != loop_sum[component][StateWidth-1]);
+      end else begin
+        copy_over_next[component] = |((copy_sum[component] ^ sign) & copy_mask_q);
+      end
+      copy_limit_next[component] = copy_sum[component][CopyWidth-1] ? copy_low_q : copy_high_q;
+    end
+  end
+
+  // The lanes other than the last take the start state from a register of their own, so that their fanout
+  // stays off the loop. It already holds 0 for a restarted beat.
+  always_comb begin
+    for (int component = 0; component < Components; component++) begin
+      state_after[component] = valid_q[ScanStages] ? state_next[component][Lanes-1] :
+          state_q[component];
+      broadcast_start[component] = ({StateWidth{broadcast_state_q}} & broadcast_q[component]) |
+          ({StateWidth{start_copy_q[component]}} & copy_q[component]) |
+          ({StateWidth{start_limit_q[component]}} & copy_limit_q[component]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '0;
-    end else if (advance_i && valid_q[ScanStages]) begin
-      for (int component = 0; component < Components; component++) begin
-        state_q[component] <= state_next[component][Lanes-1];
-      end
+      broadcast_q <= '0;
+    end else if (advance_i) begin
+      state_q <= state_after;
+      broadcast_q <= next_restart ? '0 : state_after;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      copy_q <= copy_next;
+      copy_limit_q <= copy_limit_next;
     end
   end
 
@@ -376,6 +526,11 @@ module cpr_wiener #(
       state_row_q[LoopStage] <= state_next;
       for (int stage = LoopStage + 1; stage <= WindowStage; stage++) begin
         state_row_q[stage] <= state_row_q[stage-1];
+      end
+      for (int component = 0; component < Components; component++) begin
+        for (int lane = EarlyLanes; lane < Lanes - 1; lane++) begin
+          state_row_q[LoopStage+1][component][lane] <= state_late[component][lane];
+        end
       end
       head_q[LoopStage] <= head;
       for (int stage = LoopStage + 1; stage <= WindowStage - 2; stage++) begin
@@ -421,18 +576,21 @@ module cpr_wiener #(
     if (!rst_ni) begin
       look_ahead_early_q <= 1'b0;
       window_offset_early_q <= '0;
+      head_select_q <= '0;
     end else if (advance_i) begin
       look_ahead_early_q <= look_ahead;
       window_offset_early_q <= window_offset;
+      for (int offset = 1; offset <= WindowDepth; offset++) begin
+        head_select_q[offset] <= look_ahead && window_offset == 2'(offset);
+      end
     end
   end
 
   always_comb begin
     successor_head = '0;
     for (int offset = 1; offset <= WindowDepth; offset++) begin
-      if (look_ahead_early_q && window_offset_early_q == 2'(offset)) begin
-        successor_head = head_tap[offset];
-      end
+      successor_head = successor_head |
+          ({$bits(head_row_t) {head_select_q[offset]}} & head_tap[offset]);
     end
   end
 
@@ -452,13 +610,36 @@ module cpr_wiener #(
     end
   end
 
+  // Lag of each lane, decoded one-hot a stage early together with the successor's offset
+  assign lag_early = coef_set_q[set_q[WindowStage-1]].lag;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (look_ahead_early_q || (int'(lag_early) + lane <= Lanes - 1)) begin
+        lane_lag_early[lane] = lag_early;
+      end else begin
+        lane_lag_early[lane] = lag_t'(Lanes - 1 - lane);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_ahead_q <= 1'b0;
       window_offset_q <= '0;
+      successor_select_q <= '0;
+      lag_select_q <= '0;
     end else if (advance_i) begin
       look_ahead_q <= look_ahead_early_q;
       window_offset_q <= window_offset_early_q;
+      for (int offset = 1; offset <= WindowDepth; offset++) begin
+        successor_select_q[offset] <= window_offset_early_q == 2'(offset);
+      end
+      for (int lane = 0; lane < Lanes; lane++) begin
+        for (int distance = 0; distance <= DMax; distance++) begin
+          lag_select_q[lane][distance] <= lane_lag_early[lane] == lag_t'(distance);
+        end
+      end
     end
   end
 
@@ -470,28 +651,20 @@ module cpr_wiener #(
   end
 
   // Lag terms: pick F(n+d) and B(n+d+1) for each lane's lag d
-  assign lag = coef_set_q[set_q[WindowStage]].lag;
   assign lag_beta = coef_set_q[set_q[WindowStage]].beta;
 
   always_comb begin
-    successor_state = state_row_q[WindowStage-1];
-    for (int offset = 2; offset <= WindowDepth; offset++) begin
-      if (window_offset_q == 2'(offset)) begin
-        successor_state = state_row_q[WindowStage-offset];
-      end
+    successor_state = '0;
+    for (int offset = 1; offset <= WindowDepth; offset++) begin
+      successor_state = successor_state |
+          ({$bits(state_row_t) {successor_select_q[offset]}} & state_row_q[WindowStage-offset]);
     end
 
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (look_ahead_q || (int'(lag) + lane <= Lanes - 1)) begin
-        lane_lag[lane] = lag;
-      end else begin
-        lane_lag[lane] = lag_t'(Lanes - 1 - lane);
-      end
-      lag_coef_next[lane] = lag_beta[0];
-      for (int distance = 1; distance <= DMax; distance++) begin
-        if (lane_lag[lane] == lag_t'(distance)) begin
-          lag_coef_next[lane] = lag_beta[distance];
-        end
+      lag_coef_next[lane] = '0;
+      for (int distance = 0; distance <= DMax; distance++) begin
+        lag_coef_next[lane] = lag_coef_next[lane] |
+            ({CoefWidth{lag_select_q[lane][distance]}} & lag_beta[distance]);
       end
     end
 
@@ -502,17 +675,19 @@ module cpr_wiener #(
         far_state = '0;
         far_back  = '0;
         for (int distance = 0; distance <= DMax; distance++) begin
-          if (lane_lag[lane] == lag_t'(distance)) begin
-            if (lane + distance <= Lanes - 1) begin
-              far_state = state_row_q[WindowStage][component][lane+distance];
-            end else begin
-              far_state = successor_state[component][lane+distance-Lanes];
-            end
-            if (lane + distance + 1 <= Lanes - 1) begin
-              far_back = back_q[component][lane+distance+1];
-            end else begin
-              far_back = back_t'(successor_head_q[component][lane+distance+1-Lanes]);
-            end
+          if (lane + distance <= Lanes - 1) begin
+            far_state = far_state | ({StateWidth{lag_select_q[lane][distance]}} &
+                state_row_q[WindowStage][component][lane+distance]);
+          end else begin
+            far_state = far_state | ({StateWidth{lag_select_q[lane][distance]}} &
+                successor_state[component][lane+distance-Lanes]);
+          end
+          if (lane + distance + 1 <= Lanes - 1) begin
+            far_back = far_back | ({BackWidth{lag_select_q[lane][distance]}} &
+                back_q[component][lane+distance+1]);
+          end else begin
+            far_back = far_back | ({BackWidth{lag_select_q[lane][distance]}} &
+                back_t'(successor_head_q[component][lane+distance+1-Lanes]));
           end
         end
         diff_next[component][lane] = diff_t'(far_state) - diff_t'(far_back);
@@ -531,7 +706,8 @@ module cpr_wiener #(
     end
   end
 
-  // Output: the rounding half of rnd(S, 6) already sits in the sum
+  // Output: the rounding half of rnd(S, 9) already sits in the sum. The saturation to the estimate width
+  // is left out, because these widths never reach it, and an assertion below watches that.
   for (genvar component = 0; component < Components; component++) begin : g_output
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       cpr_mac #(
@@ -550,8 +726,8 @@ module cpr_wiener #(
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        estimate_q[lane].re <= saturate_estimate(estimate_sum[0][lane] >>> EstimateShift);
-        estimate_q[lane].im <= saturate_estimate(estimate_sum[1][lane] >>> EstimateShift);
+        estimate_q[lane].re <= estimate_t'(estimate_sum[0][lane] >>> EstimateShift);
+        estimate_q[lane].im <= estimate_t'(estimate_sum[1][lane] >>> EstimateShift);
       end
     end
   end
@@ -572,12 +748,22 @@ module cpr_wiener #(
 
   logic old_set_in_flight;
   logic successor_in_window_near;
+  logic estimate_in_range;
 
   always_comb begin
     old_set_in_flight = 1'b0;
     for (int stage = 1; stage < Stages; stage++) begin
       if (valid_q[stage] && set_q[stage] != active_q) begin
         old_set_in_flight = 1'b1;
+      end
+    end
+    estimate_in_range = 1'b1;
+    for (int component = 0; component < Components; component++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if ((estimate_sum[component][lane] >>> EstimateShift) !=
+            sum_t'(estimate_t'(estimate_sum[component][lane] >>> EstimateShift))) begin
+          estimate_in_range = 1'b0;
+        end
       end
     end
     successor_in_window_near = 1'b0;
@@ -595,6 +781,12 @@ module cpr_wiener #(
       !(advance_i && valid_q[ScanStages]) |=> $stable(
       state_q
   ));
+  a_broadcast_follows_loop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[ScanStages] |-> broadcast_start == state_start);
+  a_estimate_never_saturates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i && valid_q[Stages-1] |-> estimate_in_range);
   a_look_ahead_needs_near_successor :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       look_ahead_q |-> successor_in_window_near);
