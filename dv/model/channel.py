@@ -6,6 +6,7 @@ import numpy as np
 
 LANES = 48
 PILOT_DEPTH = 64
+COEF_BITS = 20
 AMPLITUDE = 45.0  # per-axis amplitude of a noise-free symbol, in input LSB
 
 # Q is the ratio of the per-axis distance to the decision threshold to the per-axis noise deviation,
@@ -36,9 +37,12 @@ def beta_from(linewidth_t, q_db, polarizations=2):
     return half - math.sqrt(half * half - 1.0)
 
 
-def beta_table(beta, depth=LANES):
-    beta = min(beta, 255.0 / 256.0)
-    return [min(int(math.floor((1 << 18) * beta ** j + 0.5)), (1 << 18) - 1) for j in range(1, depth + 1)]
+def beta_table(beta, depth=LANES, clamp=True):
+    """BETA register values round(2^20 beta^j), with the pole limited to 255/256 unless clamp is off."""
+    if clamp:
+        beta = min(beta, 255.0 / 256.0)
+    top = (1 << COEF_BITS) - 1
+    return [min(int(math.floor((1 << COEF_BITS) * beta ** j + 0.5)), top) for j in range(1, depth + 1)]
 
 
 def pilot_table(seed):
@@ -238,13 +242,9 @@ def serial_wiener(u, beta, lag):
         acc = beta * acc + (1 - beta) * u[i]
         w[i] = acc
     gain = (1 - beta) / (1 + beta)
-    out = np.zeros(n, dtype=complex)
-    for i in range(n):
-        d = int(lag[i])
-        total = 0j
-        for k in range(d):
-            if i + k < n:
-                total += (1 - beta) * beta ** k * w[i + k]
-        total += beta ** d * w[min(i + d, n - 1)]
-        out[i] = total / gain
-    return out
+    index = np.arange(n)
+    total = beta ** lag * w[np.minimum(index + lag, n - 1)]
+    for k in range(int(lag.max(initial=0))):
+        use = (k < lag) & (index + k < n)
+        total[use] += (1 - beta) * beta ** k * w[index[use] + k]
+    return total / gain

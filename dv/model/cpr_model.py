@@ -41,7 +41,8 @@ FREQ_MASK = 0x171
 RING_MASK = (1 << 17) - 1
 QAM_MASK = 0x7F07
 SIGNAL_MASK = 0xFFFF
-BETA_MASK = (1 << 18) - 1
+COEF_BITS = 20
+BETA_MASK = (1 << COEF_BITS) - 1
 PILOT_MASK = 0xF
 EST_RESET = 8 << 8
 RING_INNER_RESET = 5400
@@ -107,7 +108,7 @@ def sat_sym(v, width):
 
 
 def mulr(a, b):
-    return rnd(np.asarray(a, dtype=np.int64) * np.asarray(b, dtype=np.int64), 18)
+    return rnd(np.asarray(a, dtype=np.int64) * np.asarray(b, dtype=np.int64), COEF_BITS)
 
 
 def trig(index):
@@ -821,6 +822,12 @@ def _judge_pilots(arr, yx, yy, agree_fn, quadrant_fn, add_fn, signal=None, dtype
 
 # Bit-true datapath
 
+GUARD_BITS = 6
+STATE_BITS = 27
+ESTIMATE_BITS = 20
+ESTIMATE_SHIFT = GUARD_BITS + 3  # the estimate LSB is 8 U LSB
+
+
 def bk_scan(x, b):
     """Brent-Kung scan along the last axis. x (beats, 2, n); b (beats, 1, 49) coefficient tables."""
     x = x.copy()
@@ -842,15 +849,18 @@ def bk_scan(x, b):
 
 
 def wiener_bittrue(arr, u):
-    """Filters u (beats, 2, LANES) in units of 2^-3 U LSB. Returns S (beats, 2, LANES)."""
+    """Filters u (beats, 2, LANES) in units of 2^-GUARD_BITS U LSB. Returns S (beats, 2, LANES)."""
     n = arr.n
     b = arr.beta[:, None, :]
     prefix = bk_scan(u, b)
     suffix = bk_scan(u[..., ::-1], b)[..., ::-1]
     head = bk_scan(u[..., HEAD - 1::-1], b)[..., ::-1]
 
+    # beat loop, with the restart clear ahead of a U-shift rescale on the same beat
     state_before = np.zeros((n, 2), dtype=np.int64)
     p47 = prefix[:, :, LANES - 1].tolist()
+    top = (1 << (STATE_BITS - 1)) - 1
+    half = 1 << (COEF_BITS - 1)
     f = [0, 0]
     for m in range(n):
         if arr.est_start[m]:
@@ -860,12 +870,11 @@ def wiener_bittrue(arr, u):
             if diff > 0:
                 f = [(v + (1 << (diff - 1))) >> diff for v in f]
             else:
-                f = [min(max(v << -diff, -(1 << 23)), (1 << 23) - 1) for v in f]
+                f = [min(max(v << -diff, -top - 1), top) for v in f]
         state_before[m] = f
         b48 = int(arr.beta[m, LANES])
-        f = [min(max(((f[c] * b48 + (1 << 17)) >> 18) + p47[m][c], -(1 << 23)), (1 << 23) - 1)
-             for c in range(2)]
-    forward = sat(mulr(state_before[:, :, None], arr.beta[:, None, 1:LANES + 1]) + prefix, 24)
+        f = [min(max(((f[c] * b48 + half) >> COEF_BITS) + p47[m][c], -top - 1), top) for c in range(2)]
+    forward = sat(mulr(state_before[:, :, None], arr.beta[:, None, 1:LANES + 1]) + prefix, STATE_BITS)
 
     look = arr.look_ahead[:, None, None]
     next_head = np.zeros_like(head)
@@ -885,6 +894,10 @@ def wiener_bittrue(arr, u):
     b_d = np.take_along_axis(b_ext, idx_f + 1, axis=2)
     coef = np.take_along_axis(arr.beta, d + 1, axis=1)[:, None, :]
     return forward + backward - u + mulr(f_d - b_d, coef)
+
+
+def wiener_estimate(s):
+    return sat(rnd(s, ESTIMATE_SHIFT), ESTIMATE_BITS)
 
 
 def cordic_z(x0, y0):
@@ -1055,11 +1068,11 @@ def run_bittrue(records, trace=False):
     # Frequency derotation, modulation removal and frequency loop
     front = front_end_bittrue(arr)
     xr, xi, yr, yi = front["derot"]
-    u = np.stack([front["u_re"], front["u_im"]], axis=1) * 8
+    u = np.stack([front["u_re"], front["u_im"]], axis=1) << GUARD_BITS
 
     # Filter and root
     s = wiener_bittrue(arr, u)
-    est = sat(rnd(s, 6), 20)
+    est = wiener_estimate(s)
     phi = cordic(est[:, 0, :], est[:, 1, :])
     diff = phi - arr.previous_lane(phi)
     inc = np.where(diff < -2048, 1, np.where(diff > 2048, -1, 0))
@@ -1230,7 +1243,7 @@ def run_float(records, x=None, y=None, beta=None, trace=False):
     if y is None:
         y = arr.y[..., 0] + 1j * arr.y[..., 1]
     if beta is None:
-        beta = arr.beta[:, 1] / float(1 << 18)
+        beta = arr.beta[:, 1] / float(1 << COEF_BITS)
     else:
         beta = np.broadcast_to(np.asarray(beta, dtype=float), (arr.n,)).copy()
 

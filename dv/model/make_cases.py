@@ -197,12 +197,16 @@ class CaseBuilder:
 
     def program(self, beta=None, lag=None, u_shift=None, delta=None, spacing=None, pilot_seed=None,
                 apply=True, mod=None, diff=None, loop=None, gain=None, keep_delta=None, signal=None,
-                ring_inner=None, ring_outer=None, outer_shift=None, slice_level=None):
+                ring_inner=None, ring_outer=None, outer_shift=None, slice_level=None, beta_word=None):
         """Writes the given settings and then APPLY. A MODE write takes MOD and DIFF as 0 unless given and
-        the pilot spacing from the shadow unless given; FREQ and QAM fields not given keep their shadow."""
+        the pilot spacing from the shadow unless given; FREQ and QAM fields not given keep their shadow.
+        beta_word, when given, is written to every BETA register instead of a table."""
         if beta is not None:
             for j, value in enumerate(ch.beta_table(beta)):
                 self.write(cm.ADDR_BETA + 4 * j, value)
+        if beta_word is not None:
+            for j in range(cm.BETA_DEPTH):
+                self.write(cm.ADDR_BETA + 4 * j, beta_word)
         if lag is not None or u_shift is not None:
             current = self.engine.shadow_est
             lag = current & 0x1F if lag is None else lag
@@ -312,7 +316,8 @@ def build(definition):
                 mod=step.get("mod"), diff=step.get("diff"), loop=step.get("loop"), gain=step.get("gain"),
                 keep_delta=step.get("keep_delta"), signal=step.get("signal"),
                 ring_inner=step.get("ring_inner"), ring_outer=step.get("ring_outer"),
-                outer_shift=step.get("outer_shift"), slice_level=step.get("slice"))
+                outer_shift=step.get("outer_shift"), slice_level=step.get("slice"),
+                beta_word=int(step["beta_word"], 16) if "beta_word" in step else None)
         elif op == "beats":
             count = step["count"] if step["count"] != "rest" else chan.nbeats - cursor
             # a case-level gap pattern replaces the steps' own, so one script serves several gap cases

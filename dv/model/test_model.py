@@ -1,4 +1,5 @@
 """Self-test of the reference model, run with pytest or as a plain script."""
+import dataclasses
 import math
 import pathlib
 import re
@@ -90,38 +91,130 @@ def test_bittrue_against_float_at_q9():
     assert elapsed < 10
 
 
-def filter_against_direct_form(lag, beta, nbeats=120, seed=3, q_db=9):
-    """Largest difference, in output LSB, of the bit-true estimate from the serial direct form."""
+# Filter grid: poles from eq. (12) up to the 255/256 clamp, every lag, three gap patterns
+FILTER_POLES = (ch.beta_from(4e-4, 9), ch.beta_from(1e-4, 12), 0.5, 0.9, 0.95, 0.98, 0.99, 0.993, 0.995, 0.9955,
+                0.996, 255 / 256)
+FILTER_GAPS = {"no gaps": (0,), "near gaps": (0, 1, 2), "far gaps": (0, 0, 4)}
+
+# Poles beyond the clamp, which the registers accept: the largest whose state holds a constant full-scale U
+# (511/512), and the largest register value
+BEYOND_CLAMP = (1 - 2.0 ** (11 + cm.GUARD_BITS - (cm.STATE_BITS - 1)), 1 - 2.0 ** -cm.COEF_BITS)
+
+
+def filter_input(nbeats, gaps, q_db, seed=3):
+    """Beat records and filter input u of a channel whose beats come with the given repeating gaps."""
     chan = ch.generate(nbeats, seed, q_db=q_db, linewidth_t=4e-4 if q_db else 0.0, phase0=0.3)
-    engine = run_channel(chan, beta, lag, skip_program=False)
-    out = cm.run_bittrue(engine.records, trace=True)
-    u = (out["u"][:, 0, :] + 1j * out["u"][:, 1, :]).reshape(-1) / 8.0
-    look = out["look_ahead"]
+    engine = run_channel(chan, 0.9, 0, gaps=[gaps[m % len(gaps)] for m in range(nbeats)])
+    return engine.records, cm.run_bittrue(engine.records, trace=True)["u"]
+
+
+def constant_input(records, value):
+    u = np.zeros((len(records), 2, cm.LANES), dtype=np.int64)
+    u[:, 0, :] = value << cm.GUARD_BITS
+    u[:, 1, :] = (-value - (value > 0)) << cm.GUARD_BITS
+    return u
+
+
+def filter_error(records, u, beta, lag):
+    """Largest difference, in output LSB, of the bit-true estimate from the serial direct form."""
+    table = tuple(ch.beta_table(beta, clamp=False))
+    records = [dataclasses.replace(r, est=dataclasses.replace(r.est, beta=table, lag=lag)) for r in records]
+    arr = cm._Arrays(records)
+    est = cm.wiener_estimate(cm.wiener_bittrue(arr, u))
     lane = np.arange(cm.LANES)
-    lags = np.where(look[:, None], lag, np.minimum(lag, cm.LANES - 1 - lane[None, :])).reshape(-1)
-    direct = ch.serial_wiener(u, min(beta, 255 / 256), lags) / 8.0
-    est = (out["est"][:, 0, :] + 1j * out["est"][:, 1, :]).reshape(-1)
+    lags = np.where(arr.look_ahead[:, None], lag, np.minimum(lag, cm.LANES - 1 - lane[None, :])).reshape(-1)
+    terms = (u[:, 0, :] + 1j * u[:, 1, :]).reshape(-1) / 2.0 ** cm.GUARD_BITS
+    direct = ch.serial_wiener(terms, beta, lags) / 2.0 ** (cm.ESTIMATE_SHIFT - cm.GUARD_BITS)
+    est = (est[:, 0, :] + 1j * est[:, 1, :]).reshape(-1)
     return max(np.max(np.abs(est.real - direct.real)), np.max(np.abs(est.imag - direct.imag)))
 
 
-def test_filter_within_one_lsb_of_direct_form():
+def filter_grid(inputs, poles):
+    """Worst error and where it was, per input and pole, over every lag and gap pattern."""
     worst = {}
-    for beta in (ch.beta_from(4e-4, 9), 255 / 256):
-        for lag in range(cm.D_MAX + 1):
-            worst[(round(beta, 4), lag)] = filter_against_direct_form(lag, beta)
-    summary = ", ".join(f"b={b} D={d}: {v:.2f}" for (b, d), v in worst.items())
-    print(f"filter against direct form, largest difference in output LSB: {summary}")
-    bad = {k: v for k, v in worst.items() if v > 1.0}
+    for (name, gaps), (records, u) in inputs.items():
+        for beta in poles:
+            for lag in range(cm.D_MAX + 1):
+                error = filter_error(records, u, beta, lag)
+                key = (name, beta)
+                if error > worst.get(key, (-1.0,))[0]:
+                    worst[key] = (error, lag, gaps)
+    for (name, beta), (error, lag, gaps) in worst.items():
+        print(f"{name}, beta {beta:.6f}: worst {error:.3f} output LSB (D = {lag}, {gaps})")
+    return worst
+
+
+def check_grid(worst):
+    bad = {key: value for key, value in worst.items() if key[1] <= 255 / 256 and value[0] > 1.0}
     assert not bad, f"more than one output LSB from the direct form: {bad}"
+
+
+def channel_inputs(q_db, nbeats):
+    name = f"Q = {q_db} dB" if q_db else "noise-free"
+    return {(name, gaps): filter_input(nbeats, pattern, q_db) for gaps, pattern in FILTER_GAPS.items()}
+
+
+def test_filter_within_one_lsb_of_direct_form():
+    noisy = filter_grid(channel_inputs(9, 120), FILTER_POLES + BEYOND_CLAMP)
+    quiet = filter_grid(channel_inputs(None, 200), FILTER_POLES[:-1])
+    check_grid(noisy)
+    check_grid(quiet)
 
 
 def test_filter_within_one_lsb_noise_free_largest_pole():
     # constant input makes every scan rounding error the same sign, the worst case for the direct form
-    worst = {lag: filter_against_direct_form(lag, 255 / 256, nbeats=200, q_db=None) for lag in (0, 4, 8, 12, 16)}
-    print("noise-free, pole 255/256, largest difference in output LSB: "
-          + ", ".join(f"D={d}: {v:.2f}" for d, v in worst.items()))
-    bad = {k: v for k, v in worst.items() if v > 1.0}
-    assert not bad, f"more than one output LSB from the direct form: {bad}"
+    worst = filter_grid(channel_inputs(None, 200), (255 / 256,) + BEYOND_CLAMP[:1])
+    check_grid(worst)
+
+
+def test_filter_within_one_lsb_noise_free_largest_pole_full_scale():
+    # Beyond the clamp the figures are only printed, because software keeps the pole at 255/256 or below.
+    # At 511/512 a constant full-scale U comes out 1.3 to 1.5 LSB from the direct form.
+    inputs = {}
+    for gaps, pattern in FILTER_GAPS.items():
+        records, _ = filter_input(200, pattern, None)
+        for value in (2047, 1500, -2048):
+            inputs[(f"constant U = {value}", gaps)] = (records, constant_input(records, value))
+    worst = filter_grid(inputs, (0.99, 0.996, 255 / 256) + BEYOND_CLAMP[:1])
+    check_grid(worst)
+
+
+def filter_states(arr, u):
+    """State of the beat loop before each beat's restart or rescale, from the text's step 4."""
+    prefix = cm.bk_scan(u, arr.beta[:, None, :])
+    states = np.zeros((arr.n, 2), dtype=np.int64)
+    state = np.zeros(2, dtype=np.int64)
+    for m in range(arr.n):
+        states[m] = state
+        if arr.est_start[m]:
+            state = np.zeros(2, dtype=np.int64)
+        elif arr.est_switch[m]:
+            shift = int(arr.u_shift[m] - arr.u_shift[m - 1])
+            state = cm.rnd(state, shift) if shift >= 0 else cm.sat(state << -shift, cm.STATE_BITS)
+        state = cm.sat(cm.mulr(state, arr.beta[m, cm.LANES]) + prefix[m, :, cm.LANES - 1], cm.STATE_BITS)
+    return states
+
+
+def shift_switches(name):
+    """(U shift change, restart, idle cycles before, largest state magnitude) at each beat changing the U shift."""
+    builder = make_cases.build(make_cases.load_definitions([name])[0])[0]
+    arr = cm._Arrays(builder.engine.records)
+    states = filter_states(arr, cm.run_bittrue(builder.engine.records, trace=True)["u"])
+    idle = [int(line.split()[1]) for line in builder.stim if line.startswith("B ")]
+    return [(int(arr.u_shift[m] - arr.u_shift[m - 1]), bool(arr.restart[m]), idle[m], int(np.abs(states[m]).max()))
+            for m in range(1, arr.n) if arr.est_switch[m] and arr.u_shift[m] != arr.u_shift[m - 1]]
+
+
+def test_filter_cases_reach_their_corners():
+    # a restart and a U-shift change on one beat, both ways, right after the accesses and after a long gap
+    restarts = [(shift > 0, idle > cm.GAP_SLACK + 3) for shift, restart, idle, _ in
+                shift_switches("restart_on_shift_switch") if restart]
+    assert sorted(restarts) == [(False, False), (False, True), (True, False), (True, True)], restarts
+    # the largest coefficients saturate the state before a larger shift, and a smaller shift saturates the copy
+    top = (1 << (cm.STATE_BITS - 1)) - 1
+    switches = shift_switches("beta_max_shift_rescale")
+    assert any(shift > 0 and not restart and idle == 0 and state >= top for shift, restart, idle, state in switches)
+    assert any(shift < 0 and not restart and state << -shift > top for shift, restart, _, state in switches)
 
 
 def test_float_filter_is_the_finite_lag_filter():

@@ -42,7 +42,7 @@ module tb_cpr_regs #(
   localparam logic [31:0] MaskRing = 32'h0001_ffff;
   localparam logic [31:0] MaskQam = 32'h0000_7f07;
   localparam logic [31:0] MaskSignal = 32'h0000_ffff;
-  localparam logic [31:0] MaskBeta = 32'h0003_ffff;
+  localparam logic [31:0] MaskBeta = 32'h000f_ffff;
   localparam logic [31:0] MaskPilot = 32'h0000_000f;
   localparam logic [31:0] MaskWindow = 32'h0000_000f;
   localparam logic [31:0] ResetWindow = 32'd8;
@@ -338,7 +338,7 @@ module tb_cpr_regs #(
     read_expect(AddrDelta, 32'h003f_ffff);
     if (settings.delta !== -22'sd1) fail("DELTA field");
     write_expect(beta_addr(1), 32'hffff_ffff, 1'b0);
-    read_expect(beta_addr(1), 32'h0003_ffff);
+    read_expect(beta_addr(1), MaskBeta);
     write_expect(pilot_addr(63), 32'hffff_ffff, 1'b0);
     read_expect(pilot_addr(63), 32'h0000_000f);
     write_expect(AddrFreq, 32'hffff_ffff, 1'b0);
@@ -433,8 +433,8 @@ module tb_cpr_regs #(
     write_expect(beta_addr(2), 32'h0001_2345, 1'b0);
     write_expect(beta_addr(2), 32'hffff_ffff, 1'b0, 4'b1000);
     read_expect(beta_addr(2), 32'h0001_2345);
-    write_expect(beta_addr(2), 32'h0002_0000, 1'b0, 4'b0100);
-    read_expect(beta_addr(2), 32'h0002_2345);
+    write_expect(beta_addr(2), 32'h00fe_0000, 1'b0, 4'b0100);
+    read_expect(beta_addr(2), 32'h000e_2345);
 
     write_expect(AddrMode, 32'hffff_ffff, 1'b0);
     write_expect(AddrMode, 32'h0, 1'b0, 4'b1110);

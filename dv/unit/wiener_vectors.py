@@ -5,10 +5,11 @@ import argparse
 import math
 import random
 
-COEF_BITS = 18
-GUARD_BITS = 3
-STATE_BITS = 24
+COEF_BITS = 20
+GUARD_BITS = 6
+STATE_BITS = 27
 ESTIMATE_BITS = 20
+ESTIMATE_SHIFT = GUARD_BITS + 3
 TERM_BITS = 12
 SHIFT_RESET = 8
 LAG_RESET = 0
@@ -69,10 +70,16 @@ def model(beats, lanes, d_max, stats=None):
             new_lag, new_shift, table = beat["settings"]
             direction = "rescale up" if new_shift < shift else "rescale down" if new_shift > shift else "no rescale"
             stats[direction] = stats.get(direction, 0) + 1
+            if not beat["restart"] and new_shift != shift and any(abs(f) >= 2 ** (STATE_BITS - 1) - 1 for f in state):
+                key = f"{direction} of a saturated state, {'after a gap' if beat['gap'] else 'back to back'}"
+                stats[key] = stats.get(key, 0) + 1
+            if beat["restart"] and new_shift != shift:
+                key = f"restart on a {direction}, {'after a gap' if beat['gap'] else 'back to back'}"
+                stats[key] = stats.get(key, 0) + 1
             state = [rescale(f, shift, new_shift) for f in state]
             lag, shift, b = new_lag, new_shift, [0] + list(table)
         if beat["restart"]:
-            # The restarted beat is filtered from a zero state, after any rescale
+            # The restart clear wins over the rescale of a switch on the same beat
             key = "restart on a switch" if beat["switch"] else "restart"
             stats[key] = stats.get(key, 0) + 1
             state = [0, 0]
@@ -107,14 +114,14 @@ def model(beats, lanes, d_max, stats=None):
                     Fd = F[k + D] if k + D <= lanes - 1 else F1[k + D - lanes]
                     Bd = B[k + D + 1] if k + D + 1 <= lanes - 1 else H1[k + D + 1 - lanes]
                     S = F[k] + B[k] - u[k] + mulr(Fd - Bd, b[D + 1])
-                    out.append(sat(rnd(S, 6), ESTIMATE_BITS))
+                    out.append(sat(rnd(S, ESTIMATE_SHIFT), ESTIMATE_BITS))
             else:
                 for k in range(lanes):
                     d = min(D, lanes - 1 - k)
                     Fd = F[k + d]
                     Bd = L[k + d + 1] if k + d + 1 <= lanes - 1 else 0
                     S = F[k] + L[k] - u[k] + mulr(Fd - Bd, b[d + 1])
-                    out.append(sat(rnd(S, 6), ESTIMATE_BITS))
+                    out.append(sat(rnd(S, ESTIMATE_SHIFT), ESTIMATE_BITS))
             result.append(out)
         estimates.append(result)
     return estimates
@@ -136,6 +143,8 @@ def terms(rng, mode, lanes, phase):
     top = 2 ** (TERM_BITS - 1)
     if mode == "random":
         return [[rng.randrange(-top, top) for _ in range(lanes)] for _ in range(2)], phase
+    if mode == "full scale":
+        return [[top - 1] * lanes, [-top] * lanes], phase
     if mode == "extreme":
         value = rng.choice((-top, top - 1))
         return [[value] * lanes, [-value - 1] * lanes], phase
@@ -153,13 +162,26 @@ def build(rng, lanes, d_max, beats_per_segment):
     names = list(tables)
     lags = list(range(d_max + 1)) + [d_max + 1, 31]
     rng.shuffle(lags)
-    segments = [(None, "random")]
+    segments = [(None, "random", None, None)]
     for index, lag in enumerate(lags):
         settings = (lag, rng.randrange(16), tables[names[index % len(names)]])
-        segments.append((settings, rng.choice(("random", "carrier", "carrier", "extreme"))))
+        segments.append((settings, rng.choice(("random", "carrier", "carrier", "extreme")), None, None))
     # a second pass through the tables with random lags
     for name in names:
-        segments.append(((rng.randrange(32), rng.randrange(16), tables[name]), "carrier"))
+        segments.append(((rng.randrange(32), rng.randrange(16), tables[name]), "carrier", None, None))
+    # a saturated state rescaled both ways, back to back and after a gap, then restarts on switches that move
+    # the U shift far up and down
+    segments += [
+        ((d_max, 2, tables["near one"]), "full scale", False, None),
+        ((3, 9, tables["near one"]), "full scale", False, 0),
+        ((d_max, 1, tables["255/256"]), "full scale", False, 0),
+        ((d_max, 7, tables["near one"]), "full scale", False, 3),
+        ((1, 12, tables["near one"]), "full scale", False, 6),
+        ((d_max, 13, tables["255/256"]), "full scale", True, 0),
+        ((0, 2, tables["near one"]), "extreme", True, 0),
+        ((5, 14, tables["0.9"]), "carrier", True, 4),
+        ((7, 3, tables["0.98"]), "carrier", True, 6),
+    ]
 
     beats = []
     cycles = []
@@ -183,13 +205,15 @@ def build(rng, lanes, d_max, beats_per_segment):
             cycle["shadow"] = shadow
             cycles.append(cycle)
 
-    for index, (settings, mode) in enumerate(segments):
+    for index, (settings, mode, restart_on_switch, switch_gap) in enumerate(segments):
         count = beats_per_segment + rng.randrange(beats_per_segment)
         load_at = rng.randrange(20, count - 5)
         for position in range(count):
             if index + 1 < len(segments) and position == load_at:
                 shadow = segments[index + 1][0]
             gap = rng.choices((0, 1, 2, 3, 4, 6), weights=(55, 15, 10, 8, 6, 6))[0]
+            if position == 0 and switch_gap is not None:
+                gap = switch_gap
             for _ in range(gap):
                 stall_cycles()
                 cycle = garbage(False)
@@ -199,10 +223,15 @@ def build(rng, lanes, d_max, beats_per_segment):
             first = not beats
             near = (not first) and gap <= GAP_SLACK and rng.random() < 0.85
             switch = position == 0 and settings is not None
-            # Restarts right after reset, on some switching beats and now and then
-            restart = first or (switch and rng.random() < 0.3) or rng.random() < 0.04
+            # Restarts right after reset, on some switching beats and now and then, and in the closing
+            # segments only where they are placed
+            if restart_on_switch is not None:
+                restart = switch and restart_on_switch
+            else:
+                restart = first or (switch and rng.random() < 0.3) or rng.random() < 0.04
             values, phase = terms(rng, mode, lanes, phase)
-            beat = {"near": near, "switch": switch, "restart": restart, "settings": settings, "terms": values}
+            beat = {"near": near, "switch": switch, "restart": restart, "settings": settings, "terms": values,
+                    "gap": gap}
             beats.append(beat)
             cycles.append({
                 "advance": 1, "valid": 1, "near": int(near), "switch": int(switch), "restart": int(restart),
@@ -247,7 +276,11 @@ def main():
             expect.write(" ".join(str(v) for v in (index % 2**lanes, *re, *im)) + "\n")
     look_ahead = sum(1 for m in range(len(beats) - 1)
                      if beats[m + 1]["near"] and not beats[m + 1]["switch"] and not beats[m + 1]["restart"])
-    for key in ("restart", "restart on a switch"):
+    required = ["restart", "restart on a switch", "rescale up of a saturated state, back to back",
+                "rescale down of a saturated state, back to back", "rescale down of a saturated state, after a gap"]
+    required += [f"restart on a rescale {way}, {when}"
+                 for way in ("up", "down") for when in ("back to back", "after a gap")]
+    for key in required:
         if not stats.get(key):
             raise SystemExit(f"stimulus misses: {key}")
     print(f"{args.build}: {len(cycles)} cycles, {len(beats)} beats, {look_ahead} with look-ahead, "
