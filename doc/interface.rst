@@ -272,10 +272,10 @@ Bits  Field     Reset Description
 31:22 reserved
 ===== ========= ===== ======================================================================
 
-``BETA[j]`` (estimator settings): bits 17:0 hold round(2^18 β^j), an unsigned fraction, reset 0. Software
+``BETA[j]`` (estimator settings): bits 19:0 hold round(2^20 β^j), an unsigned fraction, reset 0. Software
 computes β from linewidth and SNR with eq. (12) of Taylor, "Phase Estimation Methods for Optical Coherent
 Detection Using Digital Signal Processing" (J. Lightwave Technol., 2009), and clamps it to at most 255/256 so
-that the filter state fits its 24 bits.
+that the filter state never saturates.
 
 ``FREQ`` (estimator settings):
 

@@ -136,7 +136,7 @@
 #define CPR_BETA_COUNT_LAYOUT 12u
 #define CPR_BETA_RESET UINT32_C(0x00000000)
 #define CPR_BETA_BETA_SHIFT 0
-#define CPR_BETA_BETA_MASK UINT32_C(0x0003ffff)
+#define CPR_BETA_BETA_MASK UINT32_C(0x000fffff)
 
 /* PILOT[0..63], symbol group, QPSK value v is the angle 45 + 90 v degrees */
 #define CPR_PILOT_BASE 0x200u
