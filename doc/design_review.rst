@@ -94,9 +94,11 @@ Second review
      - high
      - An agreement test on the two pilot vectors. When they disagree no common rotation is taken, and each
        polarization is corrected alone at the second consecutive pilot with the same rotation.
-     - ``tb_cpr_unwrap`` and the ``target_pol_*`` cases. The agreement test still passes falsely on about
-       13 percent of pilots for a quarter-turn offset at Q = 9 dB, so three of twelve offsets are corrected
-       late. Listed as a known issue.
+     - ``tb_cpr_unwrap`` and the ``target_pol_*`` cases. The agreement test passed falsely on about 13
+       percent of pilots for a quarter-turn offset at Q = 9 dB, so three of twelve offsets were corrected
+       late. It was replaced by the choice between the best common rotation and the best pair of own
+       rotations (entries 14 and 15), and all twelve ``target_pol_*`` cases now meet their target, with the
+       ``target_offsets_*`` cases and the model's Monte Carlo self-test beside them.
    * - 10
      - Near the edge of the range the frequency loop can settle Rs/4 away. Pilots 32 or 64 symbols apart
        then see whole turns and every monitor looks healthy.
@@ -122,3 +124,79 @@ Second review
      - high
      - ceil(LANES/32) + 1 pilot slots, judged in lane order.
      - ``frame_starts``.
+
+Third review
+------------
+
+The changes made to close the clock (the CORDIC stages, the slip corrector's pipeline and the filter's beat
+loop), the new pilot judgement and the filter's wider arithmetic were reviewed before their RTL, in the same
+way, by a reviewer who had only the requirements and the changed design. The reviewer also checked by
+simulation that the restructured CORDIC gives the same angles as the specified iterations (2.2 million random
+vectors and every corner pair), that no value of the new widths can wrap, and that the latency stays at 38
+cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - Noise gives X an own rotation of 1 at a pilot judged common, which leaves a pending difference of 1.
+       A common quarter-turn slip before the next pilot then confirms it, the common judgement is vetoed, X
+       moves alone and Y is corrected a pilot interval late. About 0.5 percent of common slips at Q = 9 dB.
+     - high
+     - A pilot whose two own rotations agree is always judged common. A confirmation only vetoes a common
+       judgement that the margin test would give.
+     - ``test_pilot_judgement_common_slips_monte_carlo`` (40,000 events a size), ``target_slips_p32`` and
+       ``target_slips_p64``.
+   * - 15
+     - After a quarter-turn offset of one polarization, the other one is moved at the first pilot in about
+       1.5 percent of events, when noise leaves the pair's margin below the threshold.
+     - medium
+     - None. One pilot cannot always tell the two events apart, and a larger margin would miss common slips.
+       The specification states the limit of 2 percent.
+     - ``test_pilot_judgement_single_polarization_monte_carlo`` and the ``target_offsets_*`` cases.
+   * - 16
+     - With 18-bit coefficients the filter is 1.6 output LSB from the direct form at β = 255/256 with a
+       constant full-scale U, whatever the guard bits, because of the table's rounding.
+     - medium
+     - 20-bit coefficients (``BETA`` bits 19:0) and six guard bits.
+     - ``test_filter_within_one_lsb_of_direct_form``, whose grid now includes constant full-scale U.
+   * - 17
+     - A RESTART and an APPLY that changes the U shift land on one beat, and both the cleared state and the
+       rescaled copy claim the start of the beat loop.
+     - medium
+     - The restart's cleared state takes precedence.
+     - ``restart_on_shift_switch`` and the filter's unit vectors.
+   * - 18
+     - The rescaled copy of a saturated state could round the wide sum instead of the saturated state
+       (2^26 + 1000 with a shift larger by one).
+     - low
+     - The copy rounds the saturated state, as the switch rule says.
+     - ``beta_max_shift_rescale`` and the filter's unit vectors.
+   * - 19
+     - The restructured CORDIC text did not say where a zero vector is handled, and without the special case
+       (0, 0) gives an angle of 1136.
+     - low
+     - The fold stage flags a zero vector and the last stage gives 0.
+     - ``tb_cpr_unwrap`` and ``all_zero``.
+   * - 20
+     - The text said the pair's margin is 0 exactly when the own rotations agree, which is false on the axes.
+     - low
+     - Sentence corrected.
+     - none needed
+   * - 21
+     - The interface still gave the filter state as 24 bits.
+     - low
+     - Corrected.
+     - none needed
+   * - 22
+     - Without any offset, noise alone moves a quadrant at about 5e-5 of pilots at Q = 9 dB, so a slip count
+       of zero cannot be expected.
+     - low
+     - The rate is stated in the specification.
+     - ``test_pilot_judgement_single_polarization_monte_carlo`` prints it.
