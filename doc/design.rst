@@ -254,16 +254,15 @@ d_X and d_Y,
    cX = (rX != 0 and rX = d_X),  cY = (rY != 0 and rY = d_Y)
    common = (rX = rY) or (not cX and not cY and g D^2 <= P)
 
-The judgement chooses between the best common rotation and the best pair of own rotations. For a vector in
-its own quadrant, |vr| + |vi| is its projection on that quadrant's diagonal times the square root of 2. The
-first four terms of D therefore score the pair (rX, rY), the last two score the common rotation rS, and D is by
-how much the pair wins. D is never negative. It is 0 when rX = rY, and also when a component lies exactly on an
-axis, and it is near 0 for a common slip. One
-polarization a quarter turn off gives D near 2A and a half turn near 4A, where A is the pilot's component
-amplitude, whereas P is near 4A^2 (4.5A^2 at Q = 9 dB). With g = 16 the pair must therefore win by about A/2, a
-quarter of the pilot amplitude in projection. A pair of two different nonzero own rotations needs about 1.4A
-(g = 2), because a single-polarization offset leaves the other polarization at 0, so such a pair is nearly
-always a common slip with one noisy pilot component.
+The judgement chooses between the best common rotation and the best pair of own rotations. For a vector in its
+own quadrant, ``|vr| + |vi|`` is its projection on that quadrant's diagonal times the square root of 2. The
+first four terms of D therefore score the pair (rX, rY), the last two score the common rotation rS, and D is
+by how much the pair wins. D is never negative. It is 0 when rX = rY, and also when a component lies exactly
+on an axis, and it is near 0 for a common slip. One polarization a quarter turn off gives D near 2A and a half
+turn near 4A, where A is the pilot's component amplitude, whereas P is near 4A^2 (4.5A^2 at Q = 9 dB). With g
+= 16 the pair must therefore win by about A/2, a quarter of the pilot amplitude in projection. A pair of two
+different nonzero own rotations needs about 1.4A (g = 2), because a single-polarization offset leaves the
+other polarization at 0, so such a pair is nearly always a common slip with one noisy pilot component.
 
 If common, the rotation rS is taken for both polarizations. When rS is not 0, both quadrants become
 (q + rS) mod 4 from lane k on and the beat's slip flag is set. A polarization whose own rotation differs from

@@ -10,38 +10,42 @@ also have unit testbenches in ``dv/unit/`` whose vectors are computed from the s
 Top-level cases
 ---------------
 
-====================== ==================================================================== ===============
-Case                   What it shows                                                        Sink
-====================== ==================================================================== ===============
-noise_free_qpsk        noise-free QPSK leaves error-free and bit-exact, latency fixed       always, latency
-random_qpsk_q9         QPSK at Q = 9 dB with phase noise, bit-exact against the model       always
-gaps_0_to_4            idle gaps of 0 to 4 cycles around the near limit                     always
-gaps_stalled           the same stimulus with stalls inside the gaps, same output           gap_stall
-backpressure_random    random ``out_ready``                                                 random
-wait_valid_sink        a demapper that raises ready only after valid                        wait_valid
-reset_mid_traffic      reset with beats in flight, a beat and an APB access in the          always
-                       first cycle after reset
-all_zero               all-zero input for many beats                                        always
-negative_axis_crossing the unwrapped phase crosses the negative real axis between           always
-                       lane 47 and lane 0
-frame_starts           frame starts in several lanes, a disagreeing one at lane 8           always
-                       (pilots at lanes 0, 8 and 40), two in one beat, spacing 64
-apply_rules            APPLY while unsynchronized, APPLY without frame start, CANCEL,       always
-                       PSLVERR cases, PSTRB
-lag_sweep              D of 0, 4 and 16, β, D and U shift switched at lanes 33 and 20       always
-diff_qpsk              differential decoding of precoded QPSK                               always
-qam16_basic            16QAM, noise-free and at a moderate SNR                              always
-mode_switch            QPSK to 16QAM and back at frame starts in lanes 0, 1 and 20,         always
-                       with new β, D and U shift at the same frame start
-regs_new               reset values, readback, PSTRB and PSLVERR of the 16QAM,              always
-                       frequency-loop and signal registers
-freq_loop_acquire      loop pull-in from Δ = 0 at 0.6 Rs/8                                  always
-freq_loop_edge         offset at 0.98 Rs/8 from Δ = 0 and from a loaded Δ near the edge     always
-freq_loop_gaps_a/b/c   one stimulus under three gap patterns, identical expected output     always
-freq_loop_backpressure the same stimulus under random backpressure, same output             random
-freq_loop_zero_input   all-zero input for many beats with the loop on: Δ held, no           always
-                       slips, output recovers
-====================== ==================================================================== ===============
+======================= ==================================================================== ===============
+Case                    What it shows                                                        Sink
+======================= ==================================================================== ===============
+noise_free_qpsk         noise-free QPSK leaves error-free and bit-exact, latency fixed       always, latency
+random_qpsk_q9          QPSK at Q = 9 dB with phase noise, bit-exact against the model       always
+gaps_0_to_4             idle gaps of 0 to 4 cycles around the near limit                     always
+gaps_stalled            the same stimulus with stalls inside the gaps, same output           gap_stall
+backpressure_random     random ``out_ready``                                                 random
+wait_valid_sink         a demapper that raises ready only after valid                        wait_valid
+reset_mid_traffic       reset with beats in flight, a beat and an APB access in the          always
+                        first cycle after reset
+all_zero                all-zero input for many beats                                        always
+negative_axis_crossing  the unwrapped phase crosses the negative real axis between           always
+                        lane 47 and lane 0
+frame_starts            frame starts in several lanes, a disagreeing one at lane 8           always
+                        (pilots at lanes 0, 8 and 40), two in one beat, spacing 64
+apply_rules             APPLY while unsynchronized, APPLY without frame start, CANCEL,       always
+                        PSLVERR cases, PSTRB
+lag_sweep               D of 0, 4 and 16, β, D and U shift switched at lanes 33 and 20       always
+diff_qpsk               differential decoding of precoded QPSK                               always
+qam16_basic             16QAM, noise-free and at a moderate SNR                              always
+mode_switch             QPSK to 16QAM and back at frame starts in lanes 0, 1 and 20,         always
+                        with new β, D and U shift at the same frame start
+regs_new                reset values, readback, PSTRB and PSLVERR of the 16QAM,              always
+                        frequency-loop and signal registers
+freq_loop_acquire       loop pull-in from Δ = 0 at 0.6 Rs/8                                  always
+freq_loop_edge          offset at 0.98 Rs/8 from Δ = 0 and from a loaded Δ near the edge     always
+freq_loop_gaps_a/b/c    one stimulus under three gap patterns, identical expected output     always
+freq_loop_backpressure  the same stimulus under random backpressure, same output             random
+freq_loop_zero_input    all-zero input for many beats with the loop on: Δ held, no           always
+                        slips, output recovers
+restart_on_shift_switch RESTART and a U-shift change of 8 up or down on one beat, 3 and      always
+                        40 cycles behind the previous beat: the cleared state wins
+beta_max_shift_rescale  every ``BETA`` at its largest value, so the state saturates before   always
+                        a U-shift increase and after a decrease
+======================= ==================================================================== ===============
 
 The model refuses to write the four ``freq_loop_gaps``/``backpressure`` cases unless their expected files
 are identical, so a pass of all four shows that gaps and stalls do not change the output.
