@@ -188,6 +188,11 @@ saturates, the copy takes the rounded saturated value instead, and for a smaller
 its own top bits. In a gap the copy is refreshed from the held state. The switching beat then starts from the
 copy instead of f, and a restarted beat from 0 whatever the copy holds.
 
+The weight b[1] of the first scan level is registered one cycle before its beat reaches the filter, from an
+estimator switch flag that modulation removal takes one stage ahead of its output. The coefficient table
+cannot change while an APPLY is pending, so this is the weight the beat would have selected on arrival, and
+no switch select sits in front of the first multipliers.
+
 Root and cycle count
 ~~~~~~~~~~~~~~~~~~~~
 

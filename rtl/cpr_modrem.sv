@@ -17,6 +17,7 @@ module cpr_modrem #(
     input  cpr_pkg::cplx_symbol_t [CFG.lanes-1:0] x_i,
     input  cpr_pkg::cplx_symbol_t [CFG.lanes-1:0] y_i,
     output info_t                                 info_o,
+    output logic                                  est_switch_next_o,
     output cpr_pkg::cplx_term_t   [CFG.lanes-1:0] term_o
 );
 
@@ -190,6 +191,7 @@ module cpr_modrem #(
   beat_shifts_t shifts_q;
 
   info_t info_q[Stages];
+  logic est_switch_next_q;
 
   symbol_settings_t [Lanes-1:0] lane_symbol;
   symbol_square_t [Lanes-1:0] x_square;
@@ -262,6 +264,7 @@ module cpr_modrem #(
       for (int stage = 0; stage < Stages; stage++) begin
         info_q[stage] <= '0;
       end
+      est_switch_next_q <= 1'b0;
       shifts_q <= '{
           u_shift_low: SettingsReset.u_shift,
           u_shift_high: SettingsReset.u_shift,
@@ -274,10 +277,13 @@ module cpr_modrem #(
       for (int stage = 1; stage < Stages; stage++) begin
         info_q[stage] <= info_q[stage-1];
       end
+      est_switch_next_q <= info_q[Stages-3].valid && info_q[Stages-3].est_switch;
     end
   end
 
+  // The filter takes the estimator switch of the beat behind the output a cycle ahead
   assign info_o = info_q[Stages-1];
+  assign est_switch_next_o = est_switch_next_q;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     localparam lane_t LaneIndex = lane_t'(lane);
@@ -397,6 +403,9 @@ module cpr_modrem #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) symbol_switch_enters |-> switch_lane_valid);
   a_info_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i |=> $stable(info_o));
+  a_switch_next_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      est_switch_next_o == (info_q[Stages-2].valid && info_q[Stages-2].est_switch));
   a_term_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i |=> $stable(term_o));
   a_symbols_in_range :

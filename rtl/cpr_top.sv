@@ -78,6 +78,7 @@ module cpr_top #(
   symbol_beat_t freq_y;
 
   info_t modrem_info;
+  logic modrem_switch_next;
   cplx_term_t [Lanes-1:0] modrem_term;
 
   logic freq_update_valid;
@@ -220,6 +221,7 @@ module cpr_top #(
       .x_i(freq_x),
       .y_i(freq_y),
       .info_o(modrem_info),
+      .est_switch_next_o(modrem_switch_next),
       .term_o(modrem_term)
   );
 
@@ -261,6 +263,7 @@ module cpr_top #(
       .settings_i(settings),
       .beta_i(beta),
       .info_i(modrem_info),
+      .est_switch_next_i(modrem_switch_next),
       .term_i(modrem_term),
       .info_o(wiener_info),
       .estimate_o(wiener_estimate)

@@ -16,6 +16,7 @@ module cpr_wiener #(
     // verilator lint_on UNUSEDSIGNAL
     input  cpr_pkg::coef_t          [CFG.lanes-1:0] beta_i,
     input  info_t                                   info_i,
+    input  logic                                    est_switch_next_i,
     input  cpr_pkg::cplx_term_t     [CFG.lanes-1:0] term_i,
     output info_t                                   info_o,
     output cpr_pkg::cplx_estimate_t [CFG.lanes-1:0] estimate_o
@@ -110,6 +111,7 @@ module cpr_wiener #(
 
   input_row_t term_scaled;
   input_row_t term_late;
+  coef_t first_power_q;
   coef_t [Powers-1:0] power_input;
   coef_t [ScanStages-1:1][Powers-1:0] power_q;
   coef_t [ScanStages-1:0][Powers-1:0] power;
@@ -223,8 +225,21 @@ module cpr_wiener #(
 
   // Scan weights beta^(2^s), taken from the register port for a switching beat. They travel with the
   // beat, and so do the coefficient rows of the later stages, so that no set tag drives a multiplier.
+  // The first level's weight is registered a cycle ahead from modulation removal's early switch flag, so
+  // that no select sits in front of the first multipliers. This relies on the register port holding still
+  // from the APPLY until the switching beat has passed, which an assertion below watches.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_power_q <= CoefSetReset.beta[0];
+    end else if (advance_i) begin
+      first_power_q <= (est_switch_next_i || input_switch) ? beta_i[0] :
+          coef_set_q[active_q].beta[0];
+    end
+  end
+
   always_comb begin
-    for (int s = 0; s < Powers; s++) begin
+    power_input[0] = first_power_q;
+    for (int s = 1; s < Powers; s++) begin
       power_input[s] = input_switch ? beta_i[2**s-1] : coef_set_q[active_q].beta[2**s-1];
     end
   end
@@ -794,6 +809,10 @@ module cpr_wiener #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[WindowStage-2] && !window_found |->
       !(valid_q[WindowStage-3-WindowDepth] && info_q[WindowStage-3-WindowDepth].near_tag));
+  a_first_power_of_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i && info_i.valid |-> first_power_q == (input_switch ? beta_i[0] :
+      coef_set_q[active_q].beta[0]));
   a_switch_overwrites_idle_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance_i && input_switch |-> !old_set_in_flight);

@@ -21,6 +21,7 @@ module tb_cpr_wiener;
   settings_t settings = SettingsReset;
   coef_t [Lanes-1:0] beta = '0;
   info_t info_in = '0;
+  logic switch_next = 1'b0;
   cplx_term_t [Lanes-1:0] term = '0;
   info_t info_out;
   cplx_estimate_t [Lanes-1:0] estimate;
@@ -40,15 +41,16 @@ module tb_cpr_wiener;
       .CFG   (CFG),
       .info_t(info_t)
   ) u_dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .advance_i (advance),
-      .settings_i(settings),
-      .beta_i    (beta),
-      .info_i    (info_in),
-      .term_i    (term),
-      .info_o    (info_out),
-      .estimate_o(estimate)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .advance_i        (advance),
+      .settings_i       (settings),
+      .beta_i           (beta),
+      .info_i           (info_in),
+      .est_switch_next_i(switch_next),
+      .term_i           (term),
+      .info_o           (info_out),
+      .estimate_o       (estimate)
   );
 
   // Sideband reference: the beat leaves exactly Stages advancing cycles after it entered
@@ -115,6 +117,30 @@ module tb_cpr_wiener;
     beats_checked++;
   endtask
 
+  // The filter takes the switch flag of the beat behind its input one advancing cycle early, as
+  // modulation removal gives it. A second reader runs ahead in the stimulus to find that beat.
+  int ahead_file;
+  int ahead_line = -1;
+  bit ahead_advance = 1'b0;
+  bit ahead_switch = 1'b0;
+  bit ahead_end = 1'b0;
+
+  function automatic bit next_beat_switches(int cycle);
+    string line;
+    int fields[4];
+    while (!ahead_end && (ahead_line <= cycle || !ahead_advance)) begin
+      if ($fgets(line, ahead_file) == 0) begin
+        ahead_end = 1'b1;
+      end else begin
+        ahead_line++;
+        void'($sscanf(line, "%d %d %d %d", fields[0], fields[1], fields[2], fields[3]));
+        ahead_advance = fields[0] != 0;
+        ahead_switch  = fields[1] != 0 && fields[3] != 0;
+      end
+    end
+    return !ahead_end && ahead_switch;
+  endfunction
+
   // Stimulus
   initial begin
     string stim_name;
@@ -131,6 +157,13 @@ module tb_cpr_wiener;
     expect_file = $fopen(expect_name, "r");
     if (stim_file == 0 || expect_file == 0) begin
       $fatal(1, "cannot open %s or %s", stim_name, expect_name);
+    end
+    ahead_file = $fopen(stim_name, "r");
+    begin
+      string count_line;
+      if (ahead_file == 0 || $fgets(count_line, ahead_file) == 0) begin
+        $fatal(1, "cannot read ahead in %s", stim_name);
+      end
     end
     if ($fscanf(
             stim_file, "%d", cycles
@@ -151,6 +184,7 @@ module tb_cpr_wiener;
         end
       end
       advance = fields[0][0];
+      switch_next = advance && next_beat_switches(cycle);
       info_in = '0;
       info_in.valid = fields[1][0];
       info_in.near_tag = fields[2][0];
