@@ -326,10 +326,6 @@ setting and switches only at the next beat. Lanes f to N - 1 of the switching be
 of the old and the new U shift, so that terms of the new modulation never enter the filter at a scale that
 is too large. This holds for every symbol switch at a lane above 0, whatever the modulations.
 
-Each lane's ring weighting and U shift are decoded into one-hot shift selects in the fourth-power stage and
-registered with the fourth powers, so the stage of the joint term holds only the shifts, the sum and the
-saturation, and no select that depends on the switch lane.
-
 16QAM slicing and differential decoding
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

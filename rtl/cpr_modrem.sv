@@ -34,8 +34,6 @@ module cpr_modrem #(
   localparam int unsigned JointWidth = FourthWidth + 1;
   localparam int unsigned ShiftWidth = 4;
   localparam int unsigned OuterShiftWidth = 3;
-  localparam int unsigned Shifts = 2 ** ShiftWidth;
-  localparam int unsigned OuterShifts = 2 ** OuterShiftWidth;
 
   typedef logic signed [ExactSquareWidth-1:0] exact_square_t;
   typedef logic [PowerWidth-1:0] power_t;
@@ -44,8 +42,6 @@ module cpr_modrem #(
   typedef logic signed [JointWidth-1:0] joint_t;
   typedef logic [ShiftWidth-1:0] shift_t;
   typedef logic [OuterShiftWidth-1:0] outer_shift_t;
-  typedef logic [Shifts-1:0] shift_select_t;
-  typedef logic [OuterShifts-1:0] weigh_select_t;
 
   typedef struct packed {
     square_t re;
@@ -133,41 +129,22 @@ module cpr_modrem #(
     return fourth;
   endfunction
 
-  // Ring weighting as a one-hot shift, all clear for a middle symbol
-  function automatic weigh_select_t weigh_select(ring_t ring, outer_shift_t shift);
-    weigh_select_t select;
-    select = '0;
-    if (ring.outer) begin
-      select[shift] = 1'b1;
-    end else if (!ring.middle) begin
-      select[0] = 1'b1;
+  // Ring weighting, the outer shift or nothing
+  function automatic fourth_t weigh(fourth_t value, ring_t ring, outer_shift_t shift);
+    if (ring.middle) begin
+      return '0;
+    end else if (ring.outer) begin
+      return value >>> shift;
     end
-    return select;
+    return value;
   endfunction
 
-  function automatic fourth_t weigh(fourth_t value, weigh_select_t select);
-    fourth_t result;
-    fourth_t shifted;
-    result = '0;
-    for (int shift = 0; shift < OuterShifts; shift++) begin
-      shifted = value >>> shift;
-      result |= {FourthWidth{select[shift]}} & shifted;
-    end
-    return result;
-  endfunction
-
-  // Joint term, negated, rounded by the one-hot U shift and saturated. The rounding half of shift k is bit
-  // k - 1, so the select itself, shifted down by one, is the rounding constant.
-  function automatic term_t joint_term(fourth_t x, fourth_t y, shift_select_t select);
+  // Joint term, negated, rounded by the U shift and saturated
+  function automatic term_t joint_term(fourth_t x, fourth_t y, shift_t shift);
     joint_t sum;
-    joint_t shifted;
     joint_t rounded;
-    sum = -joint_t'(x) - joint_t'(y) + joint_t'(select[Shifts-1:1]);
-    rounded = '0;
-    for (int shift = 0; shift < Shifts; shift++) begin
-      shifted = sum >>> shift;
-      rounded |= {JointWidth{select[shift]}} & shifted;
-    end
+    sum = -joint_t'(x) - joint_t'(y) + ((joint_t'(1) << shift) >>> 1);
+    rounded = sum >>> shift;
     if (rounded > TermMax) begin
       return term_t'(TermMax);
     end else if (rounded < TermMin) begin
@@ -188,7 +165,7 @@ module cpr_modrem #(
   symbol_settings_t symbol_high;
   shift_t u_shift_q;
   beat_shifts_t beat_shifts;
-  beat_shifts_t shifts_q;
+  beat_shifts_t shifts_q[Stages-1];
 
   info_t info_q[Stages];
   logic est_switch_next_q;
@@ -203,12 +180,8 @@ module cpr_modrem #(
   cplx_fourth_t [Lanes-1:0] y_fourth;
   cplx_fourth_t [Lanes-1:0] x_fourth_q;
   cplx_fourth_t [Lanes-1:0] y_fourth_q;
-  weigh_select_t [Lanes-1:0] x_weigh;
-  weigh_select_t [Lanes-1:0] y_weigh;
-  weigh_select_t [Lanes-1:0] x_weigh_q;
-  weigh_select_t [Lanes-1:0] y_weigh_q;
-  shift_select_t [Lanes-1:0] u_select;
-  shift_select_t [Lanes-1:0] u_select_q;
+  ring_t [Lanes-1:0] x_ring_q;
+  ring_t [Lanes-1:0] y_ring_q;
 
   cplx_term_t [Lanes-1:0] term;
   cplx_term_t [Lanes-1:0] term_q;
@@ -265,17 +238,22 @@ module cpr_modrem #(
         info_q[stage] <= '0;
       end
       est_switch_next_q <= 1'b0;
-      shifts_q <= '{
-          u_shift_low: SettingsReset.u_shift,
-          u_shift_high: SettingsReset.u_shift,
-          outer_shift_low: SettingsReset.outer_shift,
-          outer_shift_high: SettingsReset.outer_shift
-      };
+      for (int stage = 0; stage < Stages - 1; stage++) begin
+        shifts_q[stage] <= '{
+            u_shift_low: SettingsReset.u_shift,
+            u_shift_high: SettingsReset.u_shift,
+            outer_shift_low: SettingsReset.outer_shift,
+            outer_shift_high: SettingsReset.outer_shift
+        };
+      end
     end else if (advance_i) begin
-      info_q[0] <= info_i;
-      shifts_q  <= beat_shifts;
+      info_q[0]   <= info_i;
+      shifts_q[0] <= beat_shifts;
       for (int stage = 1; stage < Stages; stage++) begin
         info_q[stage] <= info_q[stage-1];
+      end
+      for (int stage = 1; stage < Stages - 1; stage++) begin
+        shifts_q[stage] <= shifts_q[stage-1];
       end
       est_switch_next_q <= info_q[Stages-3].valid && info_q[Stages-3].est_switch;
     end
@@ -290,12 +268,15 @@ module cpr_modrem #(
 
     logic high_entry;
     logic high_fourth;
+    logic high_joint;
     outer_shift_t fourth_shift;
+    outer_shift_t weigh_shift;
     shift_t u_shift;
 
     // Lane at or above the frame start of its beat
     assign high_entry = LaneIndex >= info_i.sym_switch_lane;
     assign high_fourth = LaneIndex >= info_q[0].sym_switch_lane;
+    assign high_joint = LaneIndex >= info_q[Stages-2].sym_switch_lane;
 
     // Square and ring
     assign lane_symbol[lane] = high_entry ? symbol_high : symbol_q;
@@ -312,37 +293,36 @@ module cpr_modrem #(
         lane_symbol[lane].ring_outer
     );
 
-    // Fourth power, and the lane's shifts for the joint term decoded one-hot
-    assign fourth_shift = high_fourth ? shifts_q.outer_shift_high : shifts_q.outer_shift_low;
+    // Fourth power
+    assign fourth_shift = high_fourth ? shifts_q[0].outer_shift_high : shifts_q[0].outer_shift_low;
     assign x_fourth[lane] = fourth_power(
         x_square_q[lane].square, x_square_q[lane].ring.outer ? outer_round(fourth_shift) : '0
     );
     assign y_fourth[lane] = fourth_power(
         y_square_q[lane].square, y_square_q[lane].ring.outer ? outer_round(fourth_shift) : '0
     );
-    assign x_weigh[lane] = weigh_select(x_square_q[lane].ring, fourth_shift);
-    assign y_weigh[lane] = weigh_select(y_square_q[lane].ring, fourth_shift);
-    assign u_shift = high_fourth ? shifts_q.u_shift_high : shifts_q.u_shift_low;
-    assign u_select[lane] = shift_select_t'(1) << u_shift;
 
     // Joint term
+    assign weigh_shift = high_joint ? shifts_q[Stages-2].outer_shift_high :
+        shifts_q[Stages-2].outer_shift_low;
+    assign u_shift = high_joint ? shifts_q[Stages-2].u_shift_high : shifts_q[Stages-2].u_shift_low;
     assign term[lane].re = joint_term(
         weigh(
-            x_fourth_q[lane].re, x_weigh_q[lane]
+            x_fourth_q[lane].re, x_ring_q[lane], weigh_shift
         ),
         weigh(
-            y_fourth_q[lane].re, y_weigh_q[lane]
+            y_fourth_q[lane].re, y_ring_q[lane], weigh_shift
         ),
-        u_select_q[lane]
+        u_shift
     );
     assign term[lane].im = joint_term(
         weigh(
-            x_fourth_q[lane].im, x_weigh_q[lane]
+            x_fourth_q[lane].im, x_ring_q[lane], weigh_shift
         ),
         weigh(
-            y_fourth_q[lane].im, y_weigh_q[lane]
+            y_fourth_q[lane].im, y_ring_q[lane], weigh_shift
         ),
-        u_select_q[lane]
+        u_shift
     );
   end
 
@@ -352,11 +332,12 @@ module cpr_modrem #(
       x_square_q <= x_square;
       y_square_q <= y_square;
 
+      for (int lane = 0; lane < Lanes; lane++) begin
+        x_ring_q[lane] <= x_square_q[lane].ring;
+        y_ring_q[lane] <= y_square_q[lane].ring;
+      end
       x_fourth_q <= x_fourth;
       y_fourth_q <= y_fourth;
-      x_weigh_q <= x_weigh;
-      y_weigh_q <= y_weigh;
-      u_select_q <= u_select;
 
       term_q <= term;
     end
