@@ -232,7 +232,7 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 1200
 FORMAL_RUNS := cpr_stream_order.prove cpr_stream_order.cover cpr_slip.prove cpr_slip.prove_full \
   cpr_slip.cover cpr_ingress_slots.prove cpr_ingress_slots.cover
-FORMAL_SIM_FILES := -F $(RTL_DIR)/cpr.f -F formal/fv.f formal/tb_cpr_fv.sv
+FORMAL_SIM_FILES := -F $(RTL_DIR)/cpr_layout.f -F formal/fv.f formal/tb_cpr_fv.sv
 
 .PHONY: formal formal-steps formal-sim
 

@@ -2,3 +2,4 @@
 cpr_stream_order_fv.sv
 cpr_slip_fv.sv
 cpr_ingress_slots_fv.sv
+cpr_top_order_fv.sv
