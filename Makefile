@@ -226,12 +226,18 @@ synth:
 	  --area-limit $(AREA_LIMIT_MM2) --multiply-limit $(FILTER_MULTIPLY_LIMIT) --out $(SYNTH_DIR)/report.txt
 	@cat $(SYNTH_DIR)/report.txt
 
-# Formal proofs at small sizes, and a random run of the same harnesses in the simulator, outside CI.
-# Each run is a file formal/<name>.sby and one of its tasks. An undecided proof fails.
+# Formal proofs, and a random run of the same harnesses in the simulator. Each run is a file
+# formal/<name>.sby and one of its tasks. An undecided or timed-out proof fails. A run's time limit in seconds
+# is formal_timeout_<run> where it has one, and FORMAL_TIMEOUT otherwise.
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 1200
 FORMAL_RUNS := cpr_stream_order.prove cpr_stream_order.cover cpr_slip.prove cpr_slip.prove_full \
-  cpr_slip.cover cpr_ingress_slots.prove cpr_ingress_slots.cover
+  cpr_slip.cover cpr_ingress_slots.prove cpr_ingress_slots.cover cpr_top_order.prove cpr_top_order.bmc \
+  cpr_top_order.bmc_counts cpr_top_order.cover
+formal_timeout_cpr_top_order.prove := 660
+formal_timeout_cpr_top_order.bmc := 900
+formal_timeout_cpr_top_order.bmc_counts := 900
+formal_timeout_cpr_top_order.cover := 660
 FORMAL_SIM_FILES := -F $(RTL_DIR)/cpr_layout.f -F formal/fv.f formal/tb_cpr_fv.sv
 
 .PHONY: formal formal-steps formal-sim
@@ -245,7 +251,8 @@ formal-steps: $(FORMAL_RUNS:%=formal-run-%) formal-sim
 
 formal-run-%:
 	@mkdir -p $(FORMAL_DIR)
-	@$(RESULTS) run --quiet --timeout $(FORMAL_TIMEOUT) formal/$* -- sby -f formal/$(basename $*).sby \
+	@$(RESULTS) run --quiet --timeout $(or $(formal_timeout_$*),$(FORMAL_TIMEOUT)) formal/$* -- \
+	  sby -f formal/$(basename $*).sby \
 	  -d $(FORMAL_DIR)/$* $(patsubst .%,%,$(suffix $*))
 
 formal-sim:

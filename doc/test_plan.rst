@@ -82,12 +82,46 @@ target_freq_acquire_*          offsets of plus and minus 0.3, 0.6, 0.9 and 0.98 
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on three harnesses in ``formal/``. Each property is also written as
-concurrent SVA, and ``tb_cpr_fv`` runs the same harnesses for 200,000 random cycles in the simulator.
+``make formal`` runs SymbiYosys on four harnesses in ``formal/``. Each property is also written as
+concurrent SVA, and ``tb_cpr_fv`` runs the same harnesses for 200,000 random cycles in the simulator. There
+the 12-lane top is reset every 4,000 cycles in mid-traffic, and the testbench also compares the frame-start
+vector of every delivered beat with that of the accepted beat in the same place.
+
+The stream proofs of the shipped 12-lane top, ``cpr_top_layout``, watch only its ports. The frame-start
+vector of a beat leaves the engine unchanged, so the harness ``cpr_top_order`` uses it as a tag and leaves
+the symbols free. Any frame-start vector is legal at the input, since only the lowest bit acts. The design is
+read with ``SYNTHESIS`` defined and split into single bits, and everything outside the cone of the checks is
+deleted before the proof. That leaves the reset, stall, valid and sideband registers and the output buffer
+(583 flip-flops) and no datapath. The register port only reads, following APB4 timing, and ``rst_ni`` may
+fall in any cycle. Two tagging schemes are used, each with its own assumptions:
+
+* Marks. Two watched beats, picked freely among the accepted beats, carry a one-hot vector, the first in lane
+  T and a later one in lane U. No other accepted beat sets lane T or U, and its other lanes are free.
+* Counts. The accepted beat with index W carries a free vector V and no other accepted beat carries V.
+
+T, U, W and V are free constants. The bounds come from the interface. A beat accepted in cycle t is shown in
+the 38th cycle after t that advances the pipeline, and a cycle with ``out_ready`` high makes the next cycle
+advance. While a beat is in flight and ``out_ready`` is high without a delivery, the buffer is empty and the
+pipeline advances, so the oldest beat is delivered in the 38th cycle at the latest. A given beat can need
+one cycle more, because the first cycle of such a run may still be a stall.
 
 ================================ ================================================================ ===========
 Harness                          Property                                                         Result
 ================================ ================================================================ ===========
+``cpr_top_order.prove``          ``in_ready`` and ``out_valid`` are low in reset and for three    unbounded
+(12 lanes, whole top)            edges after its release, and ``in_ready`` is high in the first   (abc pdr)
+                                 cycle after; ``out_ready`` high makes ``in_ready`` high in the
+                                 next cycle; a shown beat stays, with its frame-start vector,
+                                 until it is delivered
+``cpr_top_order.bmc``            marks: the first watched beat is shown exactly once, with        depth 54
+(12 lanes, whole top)            exactly its vector, first in the 38th advancing cycle after its  (abc bmc3)
+                                 acceptance; the second is shown only after the first was
+                                 delivered; with ``out_ready`` held high the first is delivered
+                                 within 39 cycles
+``cpr_top_order.bmc_counts``     counts: the delivered beat with index W carries V and no other   depth 54
+(12 lanes, whole top)            delivered beat does; ``out_valid`` is never high with nothing in (abc bmc3)
+                                 flight; at most 40 beats are in flight; with a beat in flight
+                                 and ``out_ready`` held high a beat is delivered within 38 cycles
 ``cpr_stream_order`` (4 lanes,   beats leave in order, each exactly once, lane k at lane k, with  unbounded
 ingress, 3-stage delay, output   any input gaps, any ``out_ready`` and reset mid-traffic; every   (abc pdr)
 buffer, the top's stall rule)    push is taken; with ``out_ready`` high no more than 4 cycles
@@ -99,10 +133,19 @@ buffer, the top's stall rule)    push is taken; with ``out_ready`` high no more 
                                  match the pilot mask, and bubbles carry none                     (abc pdr)
 ================================ ================================================================ ===========
 
-The full top level was not proved. At 12 lanes a bounded run reached only 16 of the 40 steps that the first
-delivery needs in four minutes. That the stream-order result carries over to the full top rests on the
-argument that every unit stage is the same enabled shift register and the stall depends only on the output
-buffer, which is not proved.
+A bounded run covers every input sequence of 54 cycles from reset: 4 cycles of reset and release, the
+latency of 38, the 2 entries of the output buffer and 10 cycles of input gaps, stalls and further resets in
+any arrangement. Up to about a dozen beats reach the output in that time. ``cpr_top_order.cover`` shows that
+the checks are not vacuous: within 50 cycles both watched beats are delivered, each delivery bound is reached
+exactly, and a beat is delivered while the input is stalled.
+
+The order, latency and progress checks of the top were not proved without a bound. PDR stayed at frames 42
+to 45 on them for more than ten minutes with either scheme, also with the marks in fixed lanes and after
+merging equivalent registers first, while it proved the checks in the table above in about two minutes.
+Bounded model checking takes about twice as long for every step past 50, and step 54 alone took about three
+minutes, so the depth is 54. For longer traffic the result rests on the 4-lane skeleton, whose proof is
+unbounded, and on the argument that every unit stage is the same enabled shift register and that the stall
+depends only on the output buffer.
 
 Coverage
 --------

@@ -2,10 +2,10 @@
 //
 // The frame-start vector rides through the engine unchanged, so we tag beats with it and leave the symbols
 // free. Two tagging schemes share the harness. With the marks, two watched beats carry a one-hot vector in
-// their own lanes and no other beat sets those lanes, which keeps every check within a few state bits per
-// stage and lets the prover close without a bound. With the counts, the beat at index watch_i among the
-// accepted beats carries tag_i and no other does, and the beat delivered at that index must carry it. The
-// register port only reads.
+// their own lanes and no other beat sets those lanes. The first one must be shown in the L-th cycle that
+// advances the pipeline after its acceptance, and the second one only after the first was delivered. With
+// the counts, the beat at index watch_i among the accepted beats carries tag_i and no other does, and the
+// beat delivered at that index must carry it. The register port only reads.
 module cpr_top_order_fv
   import cpr_pkg::*;
 #(
@@ -39,10 +39,13 @@ module cpr_top_order_fv
   localparam int unsigned FixedLatency = 38;
   localparam int unsigned BufferDepth = 2;
   localparam int unsigned Capacity = FixedLatency + BufferDepth;
+  localparam int unsigned AgeWidth = $clog2(FixedLatency + 1);
 
-  // Longest run of cycles with a beat in flight, out_ready_i high and nothing delivered
+  // Longest run of cycles with a beat in flight, out_ready_i high and nothing delivered. The first watched
+  // beat may wait one cycle more, because the first cycle of such a run can still be a stall.
   localparam int unsigned Bound = FixedLatency - 1;
-  localparam int unsigned WaitWidth = $clog2(Bound + 2);
+  localparam int unsigned FirstBound = FixedLatency;
+  localparam int unsigned WaitWidth = $clog2(FirstBound + 2);
 
   // Rising clock edges from the release of rst_ni to the first cycle that may accept
   localparam int unsigned ReleaseEdges = 3;
@@ -70,12 +73,17 @@ module cpr_top_order_fv
   lanes_t second_mark;
   logic take_first;
   logic take_second;
+  logic first_shown;
+  logic second_shown;
   logic first_out;
   logic second_out;
   logic first_sent_q;
+  logic first_shown_q;
   logic first_got_q;
   logic second_sent_q;
   logic second_got_q;
+  logic [AgeWidth-1:0] first_age_q;
+  logic first_due;
   logic first_busy;
   logic [WaitWidth-1:0] first_wait_q;
 
@@ -147,27 +155,39 @@ module cpr_top_order_fv
   end
 
   // Marks of the two watched beats
-  assign first_mark  = lanes_t'(1) << first_lane_i;
+  assign first_mark = lanes_t'(1) << first_lane_i;
   assign second_mark = lanes_t'(1) << second_lane_i;
-  assign take_first  = accept && !first_sent_q && pick_first_i;
+  assign take_first = accept && !first_sent_q && pick_first_i;
   assign take_second = accept && first_sent_q && !second_sent_q && pick_second_i;
-  assign first_out   = deliver && out_tags[first_lane_i];
-  assign second_out  = deliver && out_tags[second_lane_i];
-  assign first_busy  = first_sent_q && !first_got_q && out_ready_i && !deliver;
+  assign first_shown = out_valid_o && out_tags[first_lane_i];
+  assign second_shown = out_valid_o && out_tags[second_lane_i];
+  assign first_out = first_shown && out_ready_i;
+  assign second_out = second_shown && out_ready_i;
+
+  // The first watched beat is due in the L-th cycle that advances the pipeline after its acceptance
+  assign first_due = first_sent_q && !first_shown_q && in_ready_o &&
+      first_age_q == AgeWidth'(FixedLatency - 1);
+  assign first_busy = first_sent_q && !first_got_q && out_ready_i && !first_out;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_sent_q  <= 1'b0;
+      first_shown_q <= 1'b0;
       first_got_q   <= 1'b0;
       second_sent_q <= 1'b0;
       second_got_q  <= 1'b0;
+      first_age_q   <= '0;
       first_wait_q  <= '0;
     end else begin
       first_sent_q  <= first_sent_q || take_first;
+      first_shown_q <= first_shown_q || (first_sent_q && first_shown);
       first_got_q   <= first_got_q || first_out;
       second_sent_q <= second_sent_q || take_second;
       second_got_q  <= second_got_q || second_out;
-      first_wait_q  <= first_busy ? first_wait_q + 1'b1 : '0;
+      if (first_sent_q && in_ready_o && first_age_q != AgeWidth'(FixedLatency)) begin
+        first_age_q <= first_age_q + 1'b1;
+      end
+      first_wait_q <= first_busy ? first_wait_q + 1'b1 : '0;
     end
   end
 
@@ -230,7 +250,7 @@ module cpr_top_order_fv
   always_comb begin
     assume_mark_lanes :
     assume (32'(first_lane_i) < Lanes && 32'(second_lane_i) < Lanes &&
-                                first_lane_i != second_lane_i);
+            first_lane_i != second_lane_i);
     if (!first_q) begin
       assume_mark_fixed : assume (first_lane_i == first_lane_q && second_lane_i == second_lane_q);
     end
@@ -259,12 +279,14 @@ module cpr_top_order_fv
       p_ready_after_ready : assert (!ready_seen_q || !live || in_ready_o);
       p_valid_held : assert (!held_q || (out_valid_o && out_tags == held_tags_q));
 
-      p_mark_first_once :
-      assert (!first_out || (first_sent_q && !first_got_q && out_tags == first_mark));
-      p_mark_second_once :
-      assert (!second_out || (second_sent_q && !second_got_q && first_got_q &&
-                                                   out_tags == second_mark));
-      p_mark_delivery_bound : assert (first_wait_q <= WaitWidth'(Bound));
+      p_mark_first_shown :
+      assert (!first_shown || (first_sent_q && !first_got_q && out_tags == first_mark &&
+                               (first_shown_q || first_due)));
+      p_mark_first_due : assert (!first_due || first_shown);
+      p_mark_second_shown :
+      assert (!second_shown || (second_sent_q && !second_got_q && first_got_q &&
+                                out_tags == second_mark));
+      p_mark_delivery_bound : assert (first_wait_q <= WaitWidth'(FirstBound));
 
       p_count_order : assert (!deliver || tag_out == (out_count_q == watch_i));
       p_count_in_flight_bounded : assert (in_flight <= count_t'(Capacity));
@@ -274,7 +296,7 @@ module cpr_top_order_fv
       c_full_stall : cover (in_valid_i && !in_ready_o && deliver);
       c_mark_second_delivered :
       cover (second_out && first_lane_i == 4'd11 && second_lane_i == 4'd0);
-      c_mark_bound_reached : cover (first_wait_q == WaitWidth'(Bound));
+      c_mark_bound_reached : cover (first_wait_q == WaitWidth'(FirstBound));
       c_count_watched_delivered : cover (deliver && tag_out && watch_i == count_t'(2));
       c_count_bound_reached : cover (wait_q == WaitWidth'(Bound));
     end else begin
@@ -300,14 +322,18 @@ module cpr_top_order_fv
       out_tags
   ));
 
-  a_mark_first_once :
+  a_mark_first_shown :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    first_out |-> first_sent_q && !first_got_q && out_tags == first_mark);
-  a_mark_second_once :
+    first_shown |-> first_sent_q && !first_got_q && out_tags == first_mark &&
+      (first_shown_q || first_due));
+  a_mark_first_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_due |-> first_shown);
+  a_mark_second_shown :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    second_out |-> second_sent_q && !second_got_q && first_got_q && out_tags == second_mark);
+    second_shown |-> second_sent_q && !second_got_q && first_got_q && out_tags == second_mark);
   a_mark_delivery_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) first_busy [* Bound] |=> !first_busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    first_busy [* FirstBound] |=> !first_busy);
 
   a_count_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
