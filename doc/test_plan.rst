@@ -91,8 +91,8 @@ The stream proofs of the shipped 12-lane top, ``cpr_top_layout``, watch only its
 vector of a beat leaves the engine unchanged, so the harness ``cpr_top_order`` uses it as a tag and leaves
 the symbols free. Any frame-start vector is legal at the input, since only the lowest bit acts. The design is
 read with ``SYNTHESIS`` defined and split into single bits, and everything outside the cone of the checks is
-deleted before the proof. That leaves the reset, stall, valid and sideband registers and the output buffer
-(583 flip-flops) and no datapath. The register port only reads, following APB4 timing, and ``rst_ni`` may
+deleted before the proof. That leaves the reset, stall, valid and sideband registers and the output buffer,
+about 600 flip-flops with the harness's own, and no datapath. The register port only reads, following APB4 timing, and ``rst_ni`` may
 fall in any cycle. Two tagging schemes are used, each with its own assumptions:
 
 * Marks. Two watched beats, picked freely among the accepted beats, carry a one-hot vector, the first in lane
@@ -136,14 +136,17 @@ buffer, the top's stall rule)    push is taken; with ``out_ready`` high no more 
 A bounded run covers every input sequence of 54 cycles from reset: 4 cycles of reset and release, the
 latency of 38, the 2 entries of the output buffer and 10 cycles of input gaps, stalls and further resets in
 any arrangement. Up to about a dozen beats reach the output in that time. ``cpr_top_order.cover`` shows that
-the checks are not vacuous: within 50 cycles both watched beats are delivered, each delivery bound is reached
-exactly, and a beat is delivered while the input is stalled.
+the checks are not vacuous: within 50 cycles both watched beats and the beat with index 2 are delivered, a
+beat is delivered while the input is stalled, and the bound of 38 cycles is reached exactly. That of a watched
+beat is reached to within one cycle, because its last cycle needs a full buffer first and so more than 80
+cycles.
 
 The order, latency and progress checks of the top were not proved without a bound. PDR stayed at frames 42
 to 45 on them for more than ten minutes with either scheme, also with the marks in fixed lanes and after
-merging equivalent registers first, while it proved the checks in the table above in about two minutes.
-Bounded model checking takes about twice as long for every step past 50, and step 54 alone took about three
-minutes, so the depth is 54. For longer traffic the result rests on the 4-lane skeleton, whose proof is
+merging equivalent registers first, while it proved the port rules of ``cpr_top_order.prove`` in about a
+minute.
+Bounded model checking takes about twice as long for every step past 50, and the 54th step alone took one to
+two minutes, so the depth is 54. For longer traffic the result rests on the 4-lane skeleton, whose proof is
 unbounded, and on the argument that every unit stage is the same enabled shift register and that the stall
 depends only on the output buffer.
 

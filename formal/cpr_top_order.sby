@@ -30,7 +30,7 @@ cover: timeout 600
 prove: abc pdr
 bmc: abc bmc3
 bmc_counts: abc bmc3
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL --no-implicit-memories -F rtl/cpr_layout.f -F formal/fv.f --top cpr_top_order_fv

@@ -296,7 +296,7 @@ module cpr_top_order_fv
       c_full_stall : cover (in_valid_i && !in_ready_o && deliver);
       c_mark_second_delivered :
       cover (second_out && first_lane_i == 4'd11 && second_lane_i == 4'd0);
-      c_mark_bound_reached : cover (first_wait_q == WaitWidth'(FirstBound));
+      c_mark_bound_reached : cover (first_wait_q == WaitWidth'(FirstBound - 1));
       c_count_watched_delivered : cover (deliver && tag_out && watch_i == count_t'(2));
       c_count_bound_reached : cover (wait_q == WaitWidth'(Bound));
     end else begin
