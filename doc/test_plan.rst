@@ -87,13 +87,13 @@ concurrent SVA, and ``tb_cpr_fv`` runs the same harnesses for 200,000 random cyc
 the 12-lane top is reset every 4,000 cycles in mid-traffic, and the testbench also compares the frame-start
 vector of every delivered beat with that of the accepted beat in the same place.
 
-The stream proofs of the shipped 12-lane top, ``cpr_top_layout``, watch only its ports. The frame-start
-vector of a beat leaves the engine unchanged, so the harness ``cpr_top_order`` uses it as a tag and leaves
-the symbols free. Any frame-start vector is legal at the input, since only the lowest bit acts. The design is
-read with ``SYNTHESIS`` defined and split into single bits, and everything outside the cone of the checks is
+The stream proofs of the shipped 12-lane top, ``cpr_top_layout``, watch only its ports. The frame-start vector
+of a beat leaves the engine unchanged, so the harness ``cpr_top_order`` uses it as a tag and leaves the
+symbols free. Any frame-start vector is legal at the input, since only the lowest bit acts. The design is read
+with ``SYNTHESIS`` defined and split into single bits, and everything outside the cone of the checks is
 deleted before the proof. That leaves the reset, stall, valid and sideband registers and the output buffer,
-about 600 flip-flops with the harness's own, and no datapath. The register port only reads, following APB4 timing, and ``rst_ni`` may
-fall in any cycle. Two tagging schemes are used, each with its own assumptions:
+about 600 flip-flops with the harness's own, and no datapath. The register port only reads, following APB4
+timing, and ``rst_ni`` may fall in any cycle. Two tagging schemes are used, each with its own assumptions:
 
 * Marks. Two watched beats, picked freely among the accepted beats, carry a one-hot vector, the first in lane
   T and a later one in lane U. No other accepted beat sets lane T or U, and its other lanes are free.
@@ -141,14 +141,17 @@ beat is delivered while the input is stalled, and the bound of 38 cycles is reac
 beat is reached to within one cycle, because its last cycle needs a full buffer first and so more than 80
 cycles.
 
-The order, latency and progress checks of the top were not proved without a bound. PDR stayed at frames 42
-to 45 on them for more than ten minutes with either scheme, also with the marks in fixed lanes and after
-merging equivalent registers first, while it proved the port rules of ``cpr_top_order.prove`` in about a
-minute.
-Bounded model checking takes about twice as long for every step past 50, and the 54th step alone took one to
-two minutes, so the depth is 54. For longer traffic the result rests on the 4-lane skeleton, whose proof is
+The order, latency and progress checks of the top were not proved without a bound. PDR stayed at frames 42 to
+45 on them for more than ten minutes with either scheme, also with the marks in fixed lanes and after merging
+equivalent registers first, while it proved the port rules of ``cpr_top_order.prove`` in about a minute.
+Bounded model checking takes about twice as long for every step past 50, and the 54th step alone took about a
+minute, so the depth is 54. For longer traffic the result rests on the 4-lane skeleton, whose proof is
 unbounded, and on the argument that every unit stage is the same enabled shift register and that the stall
 depends only on the output buffer.
+
+With two jobs ``make formal`` passed all 12 runs in 9 minutes 35 seconds of wall time. The runs of the top
+took 73 s (``prove``), 155 s (``bmc``), 163 s (``bmc_counts``) and 120 s (``cover``), and the longest run
+is ``cpr_slip.prove_full`` at 383 s.
 
 Coverage
 --------
