@@ -26,8 +26,22 @@ SYNTH_THREADS ?= $(JOBS)
 synth_run = $(SYNTH) tools/synth.tcl top=$(1) files=$(2) sdc=$(3) out=$(4) threads=$(SYNTH_THREADS) \
   "libs=$(SYNTH_LIBS)" "dont_use=$(SYNTH_DONT_USE)" "keep=$(5)"
 
-# Router and equivalence checker
+# Router, in place of openroad under the stock flow. The synthesized netlist and constraints are copied in
+# as the flow's own synthesis results, and make is told they are old (-o), so the flow's synthesis never
+# runs. Results, reports and logs go straight under WORK.
 PNR := laypnr
+PNR_EXE ?= $(shell command -v $(PNR))
+PNR_TARGET ?= finish
+# $(call pnr_run,CONFIG,NETLIST,SDC,WORK,CORES): log on standard output
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+  OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(5) WORK_HOME=$(abspath $(4)) \
+  RESULTS_DIR=$(abspath $(4))/results REPORTS_DIR=$(abspath $(4))/reports LOG_DIR=$(abspath $(4))/logs \
+  OBJECTS_DIR=$(abspath $(4))/objects -o $(abspath $(4))/results/1_2_yosys.v \
+  -o $(abspath $(4))/results/1_2_yosys.sdc
+pnr_run = mkdir -p $(4)/results $(4)/reports $(4)/logs $(4)/objects && cp $(2) $(4)/results/1_2_yosys.v && \
+  cp $(3) $(4)/results/1_2_yosys.sdc && $(call pnr_flow,$(1),$(2),$(3),$(4),$(5)) $(PNR_TARGET)
+
+# Equivalence checker
 EQUIV := eqcheck
 
 # Commands that must be installed
