@@ -226,6 +226,48 @@ synth:
 	  --area-limit $(AREA_LIMIT_MM2) --multiply-limit $(FILTER_MULTIPLY_LIMIT) --out $(SYNTH_DIR)/report.txt
 	@cat $(SYNTH_DIR)/report.txt
 
+# Place and route of the 12-lane build under the stock OpenROAD flow for ASAP7, outside CI. Synthesis is that
+# of make synth with no module kept apart. The routed netlist, its constraints and parasitics and the
+# flow's reports are copied to build/pnr/out, which gate-level simulation and equivalence read.
+PNR_DIR ?= $(BUILD)/pnr
+PNR_CONFIG ?= syn/layout/config.mk
+PNR_CORES ?= 4
+PNR_FLOW_DIR := $(PNR_DIR)/flow
+PNR_OUT := $(PNR_DIR)/out
+PNR_PERIOD_PS := 2777
+
+.PHONY: pnr pnr-synth pnr-flow pnr-report
+
+pnr:
+	@rm -rf $(PNR_DIR)
+	@$(MAKE) --no-print-directory pnr-synth
+	@$(MAKE) --no-print-directory pnr-flow
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-synth:
+	@rm -rf $(PNR_DIR)/synth
+	@mkdir -p $(PNR_DIR)/synth
+	@start=$$(date +%s); \
+	  $(call synth_run,$(top_layout),$(list_layout),$(SYNTH_SDC),$(PNR_DIR)/synth,) \
+	    >$(PNR_DIR)/synth/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1; }; \
+	  echo $$(( $$(date +%s) - start )) >$(PNR_DIR)/synth/wall_seconds.txt
+
+pnr-flow:
+	@rm -rf $(PNR_FLOW_DIR) $(PNR_OUT)
+	@mkdir -p $(PNR_FLOW_DIR)
+	@start=$$(date +%s); \
+	  $(call pnr_run,$(PNR_CONFIG),$(PNR_DIR)/synth/$(top_layout).v,$(SYNTH_SDC),$(PNR_FLOW_DIR),$(PNR_CORES)) \
+	    >$(PNR_FLOW_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_FLOW_DIR)/flow.log; exit 1; }; \
+	  echo $$(( $$(date +%s) - start )) >$(PNR_FLOW_DIR)/wall_seconds.txt
+	@mkdir -p $(PNR_OUT)
+	@for name in 6_final.v 6_final.sdc 6_final.spef 6_final.def; do \
+	  cp $(PNR_FLOW_DIR)/results/$$name $(PNR_OUT)/$${name/6_final/$(top_layout)}; done
+	@cp -r $(PNR_FLOW_DIR)/reports $(PNR_OUT)/reports
+
+pnr-report:
+	@$(PYTHON) scripts/pnr_check.py --flow $(PNR_FLOW_DIR) --synth $(PNR_DIR)/synth --period $(PNR_PERIOD_PS) \
+	  --corners WC BC --out $(PNR_OUT)/summary.txt
+
 # Formal proofs at small sizes, and a random run of the same harnesses in the simulator, outside CI.
 # Each run is a file formal/<name>.sby and one of its tasks. An undecided proof fails.
 FORMAL_DIR := $(BUILD)/formal
