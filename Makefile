@@ -239,7 +239,6 @@ PNR_PERIOD_PS := 2777
 .PHONY: pnr pnr-synth pnr-flow pnr-report
 
 pnr:
-	@rm -rf $(PNR_DIR)
 	@$(MAKE) --no-print-directory pnr-synth
 	@$(MAKE) --no-print-directory pnr-flow
 	@$(MAKE) --no-print-directory pnr-report
@@ -252,13 +251,15 @@ pnr-synth:
 	    >$(PNR_DIR)/synth/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1; }; \
 	  echo $$(( $$(date +%s) - start )) >$(PNR_DIR)/synth/wall_seconds.txt
 
+# The last routed result stays in build/pnr/out until a new one is complete
 pnr-flow:
-	@rm -rf $(PNR_FLOW_DIR) $(PNR_OUT)
+	@rm -rf $(PNR_FLOW_DIR)
 	@mkdir -p $(PNR_FLOW_DIR)
 	@start=$$(date +%s); \
 	  $(call pnr_run,$(PNR_CONFIG),$(PNR_DIR)/synth/$(top_layout).v,$(SYNTH_SDC),$(PNR_FLOW_DIR),$(PNR_CORES)) \
 	    >$(PNR_FLOW_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_FLOW_DIR)/flow.log; exit 1; }; \
 	  echo $$(( $$(date +%s) - start )) >$(PNR_FLOW_DIR)/wall_seconds.txt
+	@rm -rf $(PNR_OUT)
 	@mkdir -p $(PNR_OUT)
 	@for name in 6_final.v 6_final.sdc 6_final.spef 6_final.def; do \
 	  cp $(PNR_FLOW_DIR)/results/$$name $(PNR_OUT)/$${name/6_final/$(top_layout)}; done
