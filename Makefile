@@ -296,6 +296,7 @@ pnr:
 	@$(MAKE) --no-print-directory pnr-flow
 	@$(MAKE) --no-print-directory pnr-report
 
+pnr-synth: SYNTH_THREADS = $(PNR_CORES)
 pnr-synth:
 	@rm -rf $(PNR_DIR)/synth
 	@mkdir -p $(PNR_DIR)/synth
