@@ -280,8 +280,8 @@ equiv:
 
 # Place and route of the 12-lane build under the stock OpenROAD flow for ASAP7, outside CI. Synthesis is that
 # of make synth with no module kept apart. The routed netlist, its constraints and parasitics and the
-# flow's reports are copied to build/pnr/out, which gate-level simulation and equivalence read. The stages of
-# synthesis, which the equivalence checker needs, are in build/pnr/synth/stages.
+# flow's reports are copied to build/pnr/out, which gate-level simulation and equivalence read, with the
+# stages of the synthesis that the equivalence checker needs.
 PNR_DIR ?= $(BUILD)/pnr
 PNR_CONFIG ?= syn/layout/config.mk
 PNR_CORES ?= 4
@@ -318,6 +318,7 @@ pnr-flow:
 	@for name in 6_final.v 6_final.sdc 6_final.spef 6_final.def; do \
 	  cp $(PNR_FLOW_DIR)/results/$$name $(PNR_OUT)/$${name/6_final/$(top_layout)}; done
 	@cp -r $(PNR_FLOW_DIR)/reports $(PNR_OUT)/reports
+	@if [ -d $(PNR_DIR)/synth/stages ]; then cp -r $(PNR_DIR)/synth/stages $(PNR_OUT)/stages; fi
 
 pnr-report:
 	@$(PYTHON) scripts/pnr_check.py --flow $(PNR_FLOW_DIR) --synth $(PNR_DIR)/synth --period $(PNR_PERIOD_PS) \
