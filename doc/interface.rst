@@ -161,9 +161,16 @@ decides in lane order, so a second pilot of a beat is judged with the first one'
 decision rule is given in the design document. Its outcomes at the ports are:
 
 * a common correction moves both quadrants from the pilot's lane on and sets ``slip`` for the beat,
-* a correction of one polarization alone, made when the same rotation of that polarization is seen at two
-  consecutive pilots while the polarizations disagree, also sets ``slip``,
-* a pilot whose own rotation differs from the one applied sets ``pilot_error_x`` or ``pilot_error_y``.
+* a correction of one polarization alone, made when the same own rotation of that polarization is seen at two
+  consecutive pilots and the polarizations disagree at the second, also sets ``slip``,
+* a pilot whose own rotation differs from the common rotation taken, or is not 0 when none is taken, sets
+  ``pilot_error_x`` or ``pilot_error_y``.
+
+A pilot cannot always tell a common slip from an offset of one polarization, because a noisy vector can lie
+near the edge between two quadrants. The rule favours the common slip, so an offset of one polarization now
+and then moves the other one for one pilot interval, within the limit that the design document sets. Noise
+alone also passes for a slip now and then, so ``SLIP_COUNT`` and ``PILOT_ERRORS`` advance slowly even on a
+clean link.
 
 Quadrants change only at pilots, at most once per polarization per pilot.
 
@@ -265,10 +272,10 @@ Bits  Field     Reset Description
 31:22 reserved
 ===== ========= ===== ======================================================================
 
-``BETA[j]`` (estimator settings): bits 17:0 hold round(2^18 β^j), an unsigned fraction, reset 0. Software
+``BETA[j]`` (estimator settings): bits 19:0 hold round(2^20 β^j), an unsigned fraction, reset 0. Software
 computes β from linewidth and SNR with eq. (12) of Taylor, "Phase Estimation Methods for Optical Coherent
 Detection Using Digital Signal Processing" (J. Lightwave Technol., 2009), and clamps it to at most 255/256 so
-that the filter state fits its 24 bits.
+that the filter state never saturates.
 
 ``FREQ`` (estimator settings):
 

@@ -1,4 +1,6 @@
 """Self-test of the reference model, run with pytest or as a plain script."""
+import dataclasses
+import functools
 import math
 import pathlib
 import re
@@ -90,38 +92,130 @@ def test_bittrue_against_float_at_q9():
     assert elapsed < 10
 
 
-def filter_against_direct_form(lag, beta, nbeats=120, seed=3, q_db=9):
-    """Largest difference, in output LSB, of the bit-true estimate from the serial direct form."""
+# Filter grid: poles from eq. (12) up to the 255/256 clamp, every lag, three gap patterns
+FILTER_POLES = (ch.beta_from(4e-4, 9), ch.beta_from(1e-4, 12), 0.5, 0.9, 0.95, 0.98, 0.99, 0.993, 0.995, 0.9955,
+                0.996, 255 / 256)
+FILTER_GAPS = {"no gaps": (0,), "near gaps": (0, 1, 2), "far gaps": (0, 0, 4)}
+
+# Poles beyond the clamp, which the registers accept: the largest whose state holds a constant full-scale U
+# (511/512), and the largest register value
+BEYOND_CLAMP = (1 - 2.0 ** (11 + cm.GUARD_BITS - (cm.STATE_BITS - 1)), 1 - 2.0 ** -cm.COEF_BITS)
+
+
+def filter_input(nbeats, gaps, q_db, seed=3):
+    """Beat records and filter input u of a channel whose beats come with the given repeating gaps."""
     chan = ch.generate(nbeats, seed, q_db=q_db, linewidth_t=4e-4 if q_db else 0.0, phase0=0.3)
-    engine = run_channel(chan, beta, lag, skip_program=False)
-    out = cm.run_bittrue(engine.records, trace=True)
-    u = (out["u"][:, 0, :] + 1j * out["u"][:, 1, :]).reshape(-1) / 8.0
-    look = out["look_ahead"]
+    engine = run_channel(chan, 0.9, 0, gaps=[gaps[m % len(gaps)] for m in range(nbeats)])
+    return engine.records, cm.run_bittrue(engine.records, trace=True)["u"]
+
+
+def constant_input(records, value):
+    u = np.zeros((len(records), 2, cm.LANES), dtype=np.int64)
+    u[:, 0, :] = value << cm.GUARD_BITS
+    u[:, 1, :] = (-value - (value > 0)) << cm.GUARD_BITS
+    return u
+
+
+def filter_error(records, u, beta, lag):
+    """Largest difference, in output LSB, of the bit-true estimate from the serial direct form."""
+    table = tuple(ch.beta_table(beta, clamp=False))
+    records = [dataclasses.replace(r, est=dataclasses.replace(r.est, beta=table, lag=lag)) for r in records]
+    arr = cm._Arrays(records)
+    est = cm.wiener_estimate(cm.wiener_bittrue(arr, u))
     lane = np.arange(cm.LANES)
-    lags = np.where(look[:, None], lag, np.minimum(lag, cm.LANES - 1 - lane[None, :])).reshape(-1)
-    direct = ch.serial_wiener(u, min(beta, 255 / 256), lags) / 8.0
-    est = (out["est"][:, 0, :] + 1j * out["est"][:, 1, :]).reshape(-1)
+    lags = np.where(arr.look_ahead[:, None], lag, np.minimum(lag, cm.LANES - 1 - lane[None, :])).reshape(-1)
+    terms = (u[:, 0, :] + 1j * u[:, 1, :]).reshape(-1) / 2.0 ** cm.GUARD_BITS
+    direct = ch.serial_wiener(terms, beta, lags) / 2.0 ** (cm.ESTIMATE_SHIFT - cm.GUARD_BITS)
+    est = (est[:, 0, :] + 1j * est[:, 1, :]).reshape(-1)
     return max(np.max(np.abs(est.real - direct.real)), np.max(np.abs(est.imag - direct.imag)))
 
 
-def test_filter_within_one_lsb_of_direct_form():
+def filter_grid(inputs, poles):
+    """Worst error and where it was, per input and pole, over every lag and gap pattern."""
     worst = {}
-    for beta in (ch.beta_from(4e-4, 9), 255 / 256):
-        for lag in range(cm.D_MAX + 1):
-            worst[(round(beta, 4), lag)] = filter_against_direct_form(lag, beta)
-    summary = ", ".join(f"b={b} D={d}: {v:.2f}" for (b, d), v in worst.items())
-    print(f"filter against direct form, largest difference in output LSB: {summary}")
-    bad = {k: v for k, v in worst.items() if v > 1.0}
+    for (name, gaps), (records, u) in inputs.items():
+        for beta in poles:
+            for lag in range(cm.D_MAX + 1):
+                error = filter_error(records, u, beta, lag)
+                key = (name, beta)
+                if error > worst.get(key, (-1.0,))[0]:
+                    worst[key] = (error, lag, gaps)
+    for (name, beta), (error, lag, gaps) in worst.items():
+        print(f"{name}, beta {beta:.6f}: worst {error:.3f} output LSB (D = {lag}, {gaps})")
+    return worst
+
+
+def check_grid(worst):
+    bad = {key: value for key, value in worst.items() if key[1] <= 255 / 256 and value[0] > 1.0}
     assert not bad, f"more than one output LSB from the direct form: {bad}"
+
+
+def channel_inputs(q_db, nbeats):
+    name = f"Q = {q_db} dB" if q_db else "noise-free"
+    return {(name, gaps): filter_input(nbeats, pattern, q_db) for gaps, pattern in FILTER_GAPS.items()}
+
+
+def test_filter_within_one_lsb_of_direct_form():
+    noisy = filter_grid(channel_inputs(9, 120), FILTER_POLES + BEYOND_CLAMP)
+    quiet = filter_grid(channel_inputs(None, 200), FILTER_POLES[:-1])
+    check_grid(noisy)
+    check_grid(quiet)
 
 
 def test_filter_within_one_lsb_noise_free_largest_pole():
     # constant input makes every scan rounding error the same sign, the worst case for the direct form
-    worst = {lag: filter_against_direct_form(lag, 255 / 256, nbeats=200, q_db=None) for lag in (0, 4, 8, 12, 16)}
-    print("noise-free, pole 255/256, largest difference in output LSB: "
-          + ", ".join(f"D={d}: {v:.2f}" for d, v in worst.items()))
-    bad = {k: v for k, v in worst.items() if v > 1.0}
-    assert not bad, f"more than one output LSB from the direct form: {bad}"
+    worst = filter_grid(channel_inputs(None, 200), (255 / 256,) + BEYOND_CLAMP[:1])
+    check_grid(worst)
+
+
+def test_filter_within_one_lsb_noise_free_largest_pole_full_scale():
+    # Beyond the clamp the figures are only printed, because software keeps the pole at 255/256 or below.
+    # At 511/512 a constant full-scale U comes out 1.3 to 1.5 LSB from the direct form.
+    inputs = {}
+    for gaps, pattern in FILTER_GAPS.items():
+        records, _ = filter_input(200, pattern, None)
+        for value in (2047, 1500, -2048):
+            inputs[(f"constant U = {value}", gaps)] = (records, constant_input(records, value))
+    worst = filter_grid(inputs, (0.99, 0.996, 255 / 256) + BEYOND_CLAMP[:1])
+    check_grid(worst)
+
+
+def filter_states(arr, u):
+    """State of the beat loop before each beat's restart or rescale, from the text's step 4."""
+    prefix = cm.bk_scan(u, arr.beta[:, None, :])
+    states = np.zeros((arr.n, 2), dtype=np.int64)
+    state = np.zeros(2, dtype=np.int64)
+    for m in range(arr.n):
+        states[m] = state
+        if arr.est_start[m]:
+            state = np.zeros(2, dtype=np.int64)
+        elif arr.est_switch[m]:
+            shift = int(arr.u_shift[m] - arr.u_shift[m - 1])
+            state = cm.rnd(state, shift) if shift >= 0 else cm.sat(state << -shift, cm.STATE_BITS)
+        state = cm.sat(cm.mulr(state, arr.beta[m, cm.LANES]) + prefix[m, :, cm.LANES - 1], cm.STATE_BITS)
+    return states
+
+
+def shift_switches(name):
+    """(U shift change, restart, idle cycles before, largest state magnitude) at each beat changing the U shift."""
+    builder = make_cases.build(make_cases.load_definitions([name])[0])[0]
+    arr = cm._Arrays(builder.engine.records)
+    states = filter_states(arr, cm.run_bittrue(builder.engine.records, trace=True)["u"])
+    idle = [int(line.split()[1]) for line in builder.stim if line.startswith("B ")]
+    return [(int(arr.u_shift[m] - arr.u_shift[m - 1]), bool(arr.restart[m]), idle[m], int(np.abs(states[m]).max()))
+            for m in range(1, arr.n) if arr.est_switch[m] and arr.u_shift[m] != arr.u_shift[m - 1]]
+
+
+def test_filter_cases_reach_their_corners():
+    # a restart and a U-shift change on one beat, both ways, right after the accesses and after a long gap
+    restarts = [(shift > 0, idle > cm.GAP_SLACK + 3) for shift, restart, idle, _ in
+                shift_switches("restart_on_shift_switch") if restart]
+    assert sorted(restarts) == [(False, False), (False, True), (True, False), (True, True)], restarts
+    # the largest coefficients saturate the state before a larger shift, and a smaller shift saturates the copy
+    top = (1 << (cm.STATE_BITS - 1)) - 1
+    switches = shift_switches("beta_max_shift_rescale")
+    assert any(shift > 0 and not restart and idle == 0 and state >= top for shift, restart, idle, state in switches)
+    assert any(shift < 0 and not restart and state << -shift > top for shift, restart, _, state in switches)
 
 
 def test_float_filter_is_the_finite_lag_filter():
@@ -200,6 +294,135 @@ def test_gaps_change_output_only_through_near():
     c = cm.run_bittrue(run_channel(chan, beta, 8, gaps=ch.gap_pattern(200, (0, 3))).records)
     assert cm.pack_out_beats(a) == cm.pack_out_beats(b)
     assert cm.pack_out_beats(a) != cm.pack_out_beats(c)
+
+
+# Pilot judgement, Monte Carlo
+
+PILOT_Q_DB = 9
+PILOT_LINEWIDTH = 1e-4
+PILOT_EVENTS = 40_000  # the rule sits within a few tenths of a percent of its limits, so 10,000 is too few
+PILOT_BEFORE = 4  # pilots judged before the event, so that pending differences start as noise left them
+PILOT_AFTER = 8  # pilots judged from the event on
+PILOT_WATCH = 4  # pilots from the offset on over which the other polarization must stay put
+PILOT_SETTLE = 16  # first pilots of the run, left out while the estimator settles
+
+# Targets at Q = 9 dB and P = 32
+COMMON_MISSED_LIMIT = 1e-3  # common slips not corrected at the first pilot
+DISTURBED_LIMIT = 0.02  # single-polarization offsets that move the other polarization's quadrant
+BY_SECOND_GOAL = 0.95  # single-polarization offsets corrected by the second pilot
+BY_FOURTH_GOAL = 0.999  # and by the fourth
+
+
+@functools.lru_cache(maxsize=None)
+def pilot_pool(seed=61):
+    """Pilot vectors the engine sees at Q = 9 dB, P = 32, D = 16, with the table values removed.
+
+    The run carries no slip or offset. Returns (pilots, 2, 2) integers: X and Y, re and im. An offset of k
+    quarter turns is later put on by turning these vectors, because the fourth-power estimator cannot see a
+    quarter turn, so the engine's own values would differ only where a rounding tie breaks the other way.
+    """
+    spacing = 32
+    beats = -(-(PILOT_EVENTS + PILOT_BEFORE + PILOT_AFTER + PILOT_SETTLE) * spacing // cm.LANES) + 2
+    run = ch.FrameRun(start=5, period=0, spacing=spacing, pilot_seed=9)
+    chan = ch.generate(beats, seed, q_db=PILOT_Q_DB, linewidth_t=PILOT_LINEWIDTH, phase0=0.3, runs=[run])
+    engine = run_channel(chan, ch.beta_from(PILOT_LINEWIDTH, PILOT_Q_DB), 16, spacing=spacing, pilot_seed=9)
+    out = cm.run_bittrue(engine.records, trace=True)
+
+    # soft values before the slip quadrant, and the carrier error of the estimate
+    soft = {"x": (out["soft_x"], out["quadrant_x"]), "y": (out["soft_y"], out["quadrant_y"])}
+    y = {pol: cm.rotate_quadrant(s[..., 0], s[..., 1], (-q) & 3) for pol, (s, q) in soft.items()}
+    error = np.angle(np.exp(1j * (out["theta"] * 2 * np.pi / (1 << 14) - chan.phase.reshape(beats, cm.LANES))))
+    rows = []
+    for m, record in enumerate(engine.records):
+        for lane, px, py in record.pilots:
+            assert abs(error[m, lane]) < np.pi / 4, "the estimator slipped within the pool"
+            a = cm.turn((y["x"][0][m, lane], y["x"][1][m, lane]), px)
+            b = cm.turn((y["y"][0][m, lane], y["y"][1][m, lane]), py)
+            rows.append([a, b])
+    pool = np.array(rows, dtype=np.int64)[PILOT_SETTLE:]
+    assert len(pool) >= PILOT_EVENTS + PILOT_BEFORE + PILOT_AFTER
+    return pool
+
+
+def pilot_events(offset_x, offset_y, pending=None):
+    """Runs the judgement over PILOT_EVENTS windows of the pool, event i starting at pilot i. From pilot
+    PILOT_BEFORE on, X is turned by offset_x and Y by offset_y quarter turns (counter-clockwise). pending
+    optionally sets the pending differences (X, Y) just ahead of that pilot. Returns the quadrants after
+    every pilot, (events, pilots) for X and for Y."""
+    pool = pilot_pool()
+    width = PILOT_BEFORE + PILOT_AFTER
+    state = cm.PilotState(*(np.zeros(PILOT_EVENTS, dtype=np.int64) for _ in range(4)))
+    q_x = np.zeros((PILOT_EVENTS, width), dtype=np.int64)
+    q_y = np.zeros((PILOT_EVENTS, width), dtype=np.int64)
+    for j in range(width):
+        vectors = pool[j:j + PILOT_EVENTS]
+        a = (vectors[:, 0, 0], vectors[:, 0, 1])
+        b = (vectors[:, 1, 0], vectors[:, 1, 1])
+        if j == PILOT_BEFORE and pending is not None:
+            state = cm.PilotState(state.q_x, state.q_y, np.full(PILOT_EVENTS, pending[0]),
+                                  np.full(PILOT_EVENTS, pending[1]))
+        if j >= PILOT_BEFORE:
+            a = cm.turn(a, -offset_x & 3)
+            b = cm.turn(b, -offset_y & 3)
+        state, _ = cm.judge_pilot(a, b, state)
+        q_x[:, j] = state.q_x
+        q_y[:, j] = state.q_y
+    return q_x, q_y
+
+
+def corrected_at(quadrants, right):
+    """Pilot (1 for the first from the event on) after which the quadrant is right to the end of the window,
+    or PILOT_AFTER + 1 when it is wrong at the end."""
+    after = quadrants[:, PILOT_BEFORE:] == right
+    wrong = np.where(~after, np.arange(1, PILOT_AFTER + 1), 0).max(axis=1)
+    return wrong + 1
+
+
+def test_pilot_judgement_common_slips_monte_carlo():
+    # The slips with a pending difference set equal to them, as one noisy pilot just before would leave it,
+    # are printed for information. They are part of the first row in the share that noise gives them.
+    rows = []
+    for pending in (None, "x", "y"):
+        for quarters in (1, 2, 3):
+            q_x, q_y = pilot_events(quarters, quarters, None if pending is None else
+                                    (quarters if pending == "x" else 0, quarters if pending == "y" else 0))
+            first = PILOT_BEFORE
+            missed = np.mean((q_x[:, first] != quarters) | (q_y[:, first] != quarters))
+            rows.append((pending, quarters, missed))
+    print(f"common slips at Q = {PILOT_Q_DB} dB, P = 32, {PILOT_EVENTS} events each, not corrected at the "
+          f"first pilot (limit {COMMON_MISSED_LIMIT:.1%}):")
+    for pending in (None, "x", "y"):
+        label = "as noise leaves the pending differences" if pending is None else \
+            f"{pending.upper()} pending difference equal to the slip (information)"
+        print(f"  {label}: " + ", ".join(f"{k} quarter(s) {v:.3%}" for p, k, v in rows if p == pending))
+    assert all(v < COMMON_MISSED_LIMIT for p, _, v in rows if p is None), rows
+
+
+def test_pilot_judgement_single_polarization_monte_carlo():
+    rows = []
+    for pol in ("x", "y"):
+        for quarters in (1, 2, 3):
+            q_x, q_y = pilot_events(quarters if pol == "x" else 0, quarters if pol == "y" else 0)
+            own, other = (q_x, q_y) if pol == "x" else (q_y, q_x)
+            at = corrected_at(own, quarters)
+            moved = other[:, PILOT_BEFORE:] != 0
+            disturbed = np.mean(moved[:, :PILOT_WATCH].any(axis=1))
+            rows.append((pol.upper(), quarters, np.mean(at <= 2), np.mean(at <= 4), disturbed,
+                         np.mean(moved.any(axis=1))))
+    print(f"single-polarization offsets at Q = {PILOT_Q_DB} dB, P = 32, {PILOT_EVENTS} events each "
+          f"(goals: by the second pilot {BY_SECOND_GOAL:.0%}, by the fourth {BY_FOURTH_GOAL:.1%}, other "
+          f"polarization moved at one of the first {PILOT_WATCH} pilots at most {DISTURBED_LIMIT:.0%}):")
+    for pol, quarters, second, fourth, disturbed, later in rows:
+        print(f"  {pol} {quarters}: by the second pilot {second:.3%}, by the fourth {fourth:.3%}, "
+              f"other moved {disturbed:.3%} (within {PILOT_AFTER} pilots {later:.3%})")
+    # Without any offset, for information: the design expects about one move in 10^4 to 10^5 judged pilots
+    q_x, q_y = pilot_events(0, 0)
+    moved = np.diff(np.c_[np.zeros(PILOT_EVENTS, np.int64), q_x], axis=1) != 0
+    moved |= np.diff(np.c_[np.zeros(PILOT_EVENTS, np.int64), q_y], axis=1) != 0
+    moves = int(moved.sum())
+    print(f"  without offset: {moves} of {moved.size} judged pilots move a quadrant ({moves / moved.size:.1e})")
+    bad = [row for row in rows if row[2] < BY_SECOND_GOAL or row[3] < BY_FOURTH_GOAL or row[4] > DISTURBED_LIMIT]
+    assert not bad, bad
 
 
 # 16QAM, differential decoding and the frequency loop
