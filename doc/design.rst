@@ -188,6 +188,11 @@ saturates, the copy takes the rounded saturated value instead, and for a smaller
 its own top bits. In a gap the copy is refreshed from the held state. The switching beat then starts from the
 copy instead of f, and a restarted beat from 0 whatever the copy holds.
 
+The weight b[1] of the first scan level is registered one cycle before its beat reaches the filter, from an
+estimator switch flag that modulation removal takes one stage ahead of its output. The coefficient table
+cannot change while an APPLY is pending, so this is the weight the beat would have selected on arrival, and
+no switch select sits in front of the first multipliers.
+
 Root and cycle count
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -320,6 +325,10 @@ The modulation is a symbol setting and switches at the frame-start lane f. The U
 setting and switches only at the next beat. Lanes f to N - 1 of the switching beat therefore use the larger
 of the old and the new U shift, so that terms of the new modulation never enter the filter at a scale that
 is too large. This holds for every symbol switch at a lane above 0, whatever the modulations.
+
+Each lane's ring weighting and U shift are decoded into one-hot shift selects in the fourth-power stage and
+registered with the fourth powers, so the stage of the joint term holds only the shifts, the sum and the
+saturation, and no select that depends on the switch lane.
 
 16QAM slicing and differential decoding
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
