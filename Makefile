@@ -148,8 +148,8 @@ FILTER_LSB_TEST := test_filter_within_one_lsb_noise_free_largest_pole
 PILOT_TESTS := test_pilot_judgement_
 
 test-model:
-	-@$(RECORD) model/test_model -- $(MODEL_TEST) -k "not $(FILTER_LSB_TEST) and not $(PILOT_TESTS)"
-	-@$(RECORD) model/filter_lsb_noise_free -- $(MODEL_TEST) -k "$(FILTER_LSB_TEST)"
+	-@$(RECORD) model/test_model -- $(MODEL_TEST) -s -k "not $(FILTER_LSB_TEST) and not $(PILOT_TESTS)"
+	-@$(RECORD) model/filter_lsb_noise_free -- $(MODEL_TEST) -s -k "$(FILTER_LSB_TEST)"
 	-@$(RECORD) model/pilot_judgement -- $(MODEL_TEST) -s -k "$(PILOT_TESTS)"
 
 test-units:
