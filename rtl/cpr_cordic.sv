@@ -219,13 +219,23 @@ module cpr_cordic
 
   // Assertions
 `ifndef SYNTHESIS
-  // The split shifts are exact only while no sum wraps, so every stage keeps its headroom
-  for (genvar s = 0; s < IterationStages; s++) begin : g_assert
+  // The split shifts are exact only while no sum wraps, so every stage keeps its headroom. The stages have
+  // no reset, so each one is checked only for what it loads from a stage that was itself in range.
+  function automatic logic in_range(cordic_state_t state);
+    return state.x >= 0 && state.x < VectorLimit && state.y > -VectorLimit && state.y < VectorLimit;
+  endfunction
+
+  a_headroom_fold :
+  assert property (@(posedge clk_i) advance_i |=> $isunknown(stage_q[0]) || in_range(stage_q[0]));
+  for (genvar s = 1; s < IterationStages; s++) begin : g_assert
     a_headroom :
-    assert property (@(posedge clk_i) $isunknown(
+    assert property (@(posedge clk_i) advance_i && in_range(
+        stage_q[s-1]
+    ) |=> $isunknown(
         stage_q[s]
-    ) || (stage_q[s].x >= 0 && stage_q[s].x < VectorLimit && stage_q[s].y > -VectorLimit &&
-          stage_q[s].y < VectorLimit));
+    ) || in_range(
+        stage_q[s]
+    ));
   end
 `endif
 
