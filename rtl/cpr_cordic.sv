@@ -51,9 +51,6 @@ module cpr_cordic
       16'd5
   };
 
-  // Above 1.65 * 2^19.5, the largest component that the gain allows
-  localparam vector_t VectorLimit = vector_t'(1_250_000);
-
   localparam turn_t HalfTurn = turn_t'(1) << (TurnWidth - 1);
   localparam turn_t RoundHalf = turn_t'((1 << RoundShift) >> 1);
 
@@ -219,23 +216,37 @@ module cpr_cordic
 
   // Assertions
 `ifndef SYNTHESIS
-  // The split shifts are exact only while no sum wraps, so every stage keeps its headroom. The stages have
-  // no reset, so each one is checked only for what it loads from a stage that was itself in range.
-  function automatic logic in_range(cordic_state_t state);
-    return state.x >= 0 && state.x < VectorLimit && state.y > -VectorLimit && state.y < VectorLimit;
-  endfunction
+  // The split shifts are exact only while no sum wraps. A folded vector is at most 2^19 sqrt(2) long, and
+  // each stage grows it by its two CORDIC gains plus the floor errors, so every stage keeps below 2^21. The
+  // stages have no reset, so each one is checked only for what it loads from a stage within its own bound.
+  localparam longint MagnitudeLimit[IterationStages] = '{
+      64'd549_755_813_889,
+      64'd1_374_399_466_993,
+      64'd1_483_126_392_919,
+      64'd1_490_383_647_557,
+      64'd1_490_848_266_916,
+      64'd1_490_886_470_819
+  };
+
+  longint stage_magnitude[IterationStages];
+  logic [IterationStages-1:0] stage_unknown;
+
+  always_comb begin
+    for (int s = 0; s < IterationStages; s++) begin
+      stage_magnitude[s] = longint'(stage_q[s].x) * longint'(stage_q[s].x) +
+          longint'(stage_q[s].y) * longint'(stage_q[s].y);
+      stage_unknown[s] = $isunknown(stage_q[s]);
+    end
+  end
 
   a_headroom_fold :
-  assert property (@(posedge clk_i) advance_i |=> $isunknown(stage_q[0]) || in_range(stage_q[0]));
+  assert property (@(posedge clk_i)
+      advance_i |=> stage_unknown[0] || stage_magnitude[0] <= MagnitudeLimit[0]);
   for (genvar s = 1; s < IterationStages; s++) begin : g_assert
     a_headroom :
-    assert property (@(posedge clk_i) advance_i && in_range(
-        stage_q[s-1]
-    ) |=> $isunknown(
-        stage_q[s]
-    ) || in_range(
-        stage_q[s]
-    ));
+    assert property (@(posedge clk_i)
+        advance_i && stage_magnitude[s-1] <= MagnitudeLimit[s-1] |=>
+        stage_unknown[s] || stage_magnitude[s] <= MagnitudeLimit[s]);
   end
 `endif
 
