@@ -44,5 +44,5 @@ EQUIV_CLOCKS ?= clk_i
 EQUIV_WALL_S ?= 3600
 EQUIV_THREADS ?= $(JOBS)
 # $(call equiv_run,DIR,TOP,FILE LIST,NETLIST,STAGES): exit 0 only for a proof
-equiv_run = EQUIV_LIBS="$(SYNTH_LIBS)" EQUIV_CLOCKS="$(EQUIV_CLOCKS)" EQUIV_WALL_S=$(EQUIV_WALL_S) \
+equiv_run = env EQUIV_LIBS="$(SYNTH_LIBS)" EQUIV_CLOCKS="$(EQUIV_CLOCKS)" EQUIV_WALL_S=$(EQUIV_WALL_S) \
   EQUIV_THREADS=$(EQUIV_THREADS) tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
