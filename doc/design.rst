@@ -47,7 +47,7 @@ Arithmetic
 This section is the bit-true definition of the engine. The reference model implements it in integers, and the
 RTL must agree with it bit for bit. ``rnd(v, s)`` is ``(v + 2^(s-1)) >> s`` for s > 0 and v for s = 0, where
 ``>>`` is an arithmetic shift (floor). ``sat(v, w)`` clips v to the signed w-bit range. ``mulr(a, b)`` is
-``rnd(a * b, 18)`` for a signed a and an 18-bit unsigned coefficient b. Symbol n is lane k of beat m with
+``rnd(a * b, 20)`` for a signed a and a 20-bit unsigned coefficient b. Symbol n is lane k of beat m with
 n = 48 m + k (N m + k with N lanes). Every recursion advances only on accepted beats.
 
 Sine and cosine
@@ -127,11 +127,11 @@ of that section. Only lane 47 has feedback, and it reaches back exactly one beat
 F(48m + k) = β^(k+1) F(48m - 1) + P(k). B is a suffix scan over the beat, L(k), plus the head of the next
 beat: B(48m + k) = L(k) + β^(48-k) H'(0), where H'(i) is the backward sum over lanes i to D_MAX of beat m + 1.
 
-Bit-true form. All filter values are integers in units of 2^-3 of the U LSB, the coefficient b[j] is
-``BETA[j]`` (b[j] is β^j in units of 2^-18), and each polarization-joint component (real and imaginary) is
+Bit-true form. All filter values are integers in units of 2^-6 of the U LSB, the coefficient b[j] is
+``BETA[j]`` (b[j] is β^j in units of 2^-20), and each polarization-joint component (real and imaginary) is
 filtered alike. For beat m with N = LANES lanes (48 in the full build, 12 in the layout build):
 
-1. Inputs: u[k] = U(Nm + k) * 8.
+1. Inputs: u[k] = U(Nm + k) * 64.
 
 2. Scan: the Brent-Kung scan ``BK(x)`` of an array x of n entries runs, for s = 0, 1, ... while 2^(s+1) <= n,
    the up-sweep step x[k] += mulr(x[k - 2^s], b[2^s]) for every k = 2^(s+1) - 1 + a 2^(s+1) < n (a >= 0),
@@ -142,7 +142,7 @@ filtered alike. For beat m with N = LANES lanes (48 in the full build, 12 in the
 3. Forward scan P = BK(u). Suffix scan L = reverse(BK(reverse(u))). Head scan H = reverse(BK(reverse(u[0 ..
    D_MAX]))), so H[i] = sum_{j=i..D_MAX} β^(j-i) u[j] with the scan's own rounding.
 
-4. Broadcast and loop: F[k] = sat(mulr(f, b[k + 1]) + P[k], 24) for every k, where f is the state. Then f
+4. Broadcast and loop: F[k] = sat(mulr(f, b[k + 1]) + P[k], 27) for every k, where f is the state. Then f
    takes F[N - 1]. The state is 0 after reset.
 
 5. Look-ahead is used when beat m + 1 is near and does not carry an estimator switch. Its head scan H' and its
@@ -164,12 +164,29 @@ filtered alike. For beat m with N = LANES lanes (48 in the full build, 12 in the
       Bd    = L[k + d + 1]          if k + d + 1 <= N - 1, else 0
       S[k]  = F[k] + B[k] - u[k] + mulr(Fd - Bd, b[d + 1])
 
-6. Output: the estimate is sat(rnd(S[k], 6), 20) for each component.
+6. Output: the estimate is sat(rnd(S[k], 9), 20) for each component.
 
 D is the ``EST.LAG`` setting, limited to D_MAX. Only F saturates. Every other value fits its register for any
-coefficient table, because a scan spans at most N lanes. The output saturation never acts with these widths. When an estimator switch changes the U shift from
-s_old to s_new, the state becomes f' = rnd(f, s_new - s_old) for a larger shift and sat(f * 2^(s_old -
-s_new), 24) for a smaller one, before the switching beat is filtered.
+coefficient table, because a scan spans at most N lanes. The output saturation never acts with these widths.
+When an estimator switch changes the U shift from s_old to s_new, the state becomes f' = rnd(f, s_new - s_old)
+for a larger shift and sat(f * 2^(s_old - s_new), 27) for a smaller one, before the switching beat is
+filtered. Here f is the state as the previous beat left it, already saturated. A beat that carries a restart
+starts from 0, also when it switches.
+
+The filter carries six guard bits below the U LSB and 20-bit coefficients, so that it stays within one output
+LSB of the serial direct form with the exact pole (``make test-model``). On a steady input the rounding errors
+do not average out, because every beat repeats the same products, and the beat loop multiplies their sum by
+up to 1 / (1 - β^48), about 6 at β = 255/256. This holds for the coefficients' own rounding too, and that
+error grows with the amplitude of U, so at the largest pole and a full-scale U an 18-bit table alone would
+exceed the limit.
+
+The rescale of a switch is kept out of the beat loop, which holds only the multiply-add of step 4, its
+saturation and a select. Beside the loop, a second multiply-add on lane N - 1 forms the next state already
+rescaled for the U-shift change of the beat behind, with the half of rnd(f, s_new - s_old) placed in its
+addend above the product's own rounding bit, where it gives the same result. When the loop's wide sum
+saturates, the copy takes the rounded saturated value instead, and for a smaller shift the copy saturates on
+its own top bits. In a gap the copy is refreshed from the held state. The switching beat then starts from the
+copy instead of f, and a restarted beat from 0 whatever the copy holds.
 
 Root and cycle count
 ~~~~~~~~~~~~~~~~~~~~
@@ -185,6 +202,17 @@ to 11, with shifts being arithmetic:
 
 with z taken mod 2^16 and A = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5 (atan(2^-i) in units of
 2^-16 turn). The angle is φ = rnd(z, 4) mod 4096 read as a signed 12-bit value, in units of 2^-12 turn.
+
+The unwrap unit and the frequency error estimator use the same CORDIC hardware. It folds in one stage, which
+also flags a zero vector, runs two iterations in each of the next five, and ends with iteration 10 and the z
+step of iteration 11. A two-iteration stage does not wait for the sign of the Y between its iterations. It
+forms both outcomes of the second iteration directly from the stage's input as multi-operand sums, splitting
+each shift of a sum as floor((a + b) / 2^k) = (a >> k) + (b >> k) + c, where c is the carry out of the low k
+bits of a + b. One adder finds the sign of the middle Y in parallel, and that sign only selects. The last
+stage likewise forms z + A[11] and z - A[11], with the rounding constant where the angle is rounded, selects
+by the sign of the last Y, and gives 0 for a flagged zero vector. The result is exactly the one defined above.
+X and Y never need more than 22 bits, because the gain of about 1.65 keeps the vector below
+1.65 * 2^19.5 < 2^21.
 
 The cycle count of Section IV, eq. (18), counts crossings of the negative real axis. With d = φ(n) - φ(n-1),
 the increment is +1 when d < -2048, -1 when d > 2048 and 0 otherwise, and c(n) = (c(n-1) + increment) mod 4.
@@ -213,28 +241,69 @@ and 3 when vr >= 0 and vi < 0. Rotations are done by swapping and negating, neve
 number, because the two differ on the axes.
 
 At a known pilot in lane k the engine forms y_X and y_Y of that lane as above, and removes the table values:
-a0 = y_X (-j)^(p_X) and b0 = y_Y (-j)^(p_Y). Then, with the current quadrants q_X and q_Y,
+a0 = y_X (-j)^(p_X) and b0 = y_Y (-j)^(p_Y). With the current quadrants q_X and q_Y and the pending differences
+d_X and d_Y,
 
 ::
 
-   a = a0 (-j)^(q_X),  b = b0 (-j)^(q_Y)
-   agree = 16 (ar br + ai bi) >= 3 (ar^2 + ai^2 + br^2 + bi^2)
+   a  = a0 (-j)^(q_X),  b = b0 (-j)^(q_Y)
    rX = quadrant(a),  rY = quadrant(b),  rS = quadrant(a + b)
+   D  = |ar| + |ai| + |br| + |bi| - |ar + br| - |ai + bi|
+   P  = ar^2 + ai^2 + br^2 + bi^2
+   g  = 16 when rX = 0 or rY = 0, otherwise 2
+   cX = (rX != 0 and rX = d_X),  cY = (rY != 0 and rY = d_Y)
+   common = (rX = rY) or (not cX and not cY and g D^2 <= P)
 
-If agree: a common rotation r = rS is taken. When r is not 0, both quadrants become (q + r) mod 4 from lane k
-on and the beat's slip flag is set. A polarization whose own rotation differs from r (rX != r or rY != r) sets
-its pilot error flag. Both pending differences are cleared.
+The judgement chooses between the best common rotation and the best pair of own rotations. For a vector in its
+own quadrant, ``|vr| + |vi|`` is its projection on that quadrant's diagonal times the square root of 2. The
+first four terms of D therefore score the pair (rX, rY), the last two score the common rotation rS, and D is
+by how much the pair wins. D is never negative. It is 0 when rX = rY, and also when a component lies exactly
+on an axis, and it is near 0 for a common slip. One polarization a quarter turn off gives D near 2A and a half
+turn near 4A, where A is the pilot's component amplitude, whereas P is near 4A^2 (4.5A^2 at Q = 9 dB). With g
+= 16 the pair must therefore win by about A/2, a quarter of the pilot amplitude in projection. A pair of two
+different nonzero own rotations needs about 1.4A (g = 2), because a single-polarization offset leaves the
+other polarization at 0, so such a pair is nearly always a common slip with one noisy pilot component.
 
-If not agree: the polarizations disagree, for example because one of them alone is rotated, and the sum is
-meaningless. No common rotation is taken. For each polarization with a nonzero own rotation, its pilot error
-flag is set. If that rotation equals its pending difference, its quadrant alone becomes (q + rP) mod 4 from
-lane k on, the slip flag is set and the pending difference clears. Otherwise the pending difference takes the
-own rotation (including 0).
+If common, the rotation rS is taken for both polarizations. When rS is not 0, both quadrants become
+(q + rS) mod 4 from lane k on and the beat's slip flag is set. A polarization whose own rotation differs from
+rS sets its pilot error flag. D is the sum of what each polarization loses against its own rotation by taking
+rS, so a common rotation never moves a polarization whose own vector disagrees with it by more than the
+margin.
 
-Pilots of one beat are judged in lane order, each with the quadrants left by the one before. Pending
-differences and quadrants are 0 after reset. The agreement test accepts two vectors within about 68 degrees of
-each other when their magnitudes are equal, so a single polarization rotated by a quarter or half turn is
-taken apart from the common slips that the sum decides.
+If not common, the polarizations disagree (for example one of them alone is rotated) and no common rotation is
+taken. A polarization whose own rotation is not 0 sets its pilot error flag. If it also equals its pending
+difference (cX or cY), that quadrant alone becomes (q + rP) mod 4 from lane k on and the slip flag is set.
+
+After the corrections of the pilot, each pending difference becomes the own rotation under the new quadrant,
+d_X = quadrant(a0 (-j)^(q_X')) and likewise d_Y. This is rX for a polarization that was not moved, 0 for one
+moved by its own rotation, and quadrant(a (-j)^(rS)) after a common rotation, which is 0 unless its own
+rotation differed from rS. A polarization alone thus moves only when the same own rotation is seen at two
+consecutive pilots, counting a pilot at which a common rotation left it in disagreement. A pilot that confirms
+a pending difference is judged common only when both own rotations agree. This keeps the pilot after a
+single-polarization offset was first seen from rotating the other polarization, while a pending difference
+that noise left in one polarization cannot split a common slip.
+
+Pilots of one beat are judged in lane order, each with the quadrants and pending differences left by the one
+before, so a beat can hold several corrections. Quadrants and pending differences are 0 after reset. A restart
+beat is judged from that cleared state. A beat without signal and the beats before the first frame start
+judge no pilot and leave both unchanged. The pilot components lie within plus or minus 127, so every term is an
+exact integer (D <= 508, 16 D^2 < 2^22, P < 2^16).
+
+Noise alone passes for a slip now and then. Without any offset at Q = 9 dB a quadrant moves at about one
+judged pilot in 10^4 to 10^5, so the slip counter of a clean link is not expected to stay at zero. The judgement
+must meet these limits at Q = 9 dB, pilot spacing 32 and lag 16, each over at least 10,000 events. Q is the per-component amplitude of the pilot values y_X and y_Y over the standard deviation of their
+noise, 10^(9/20) = 2.818, with the amplitude of the target cases (45 in both).
+
+======================================================== ===================================
+Event and measure                                        Limit
+======================================================== ===================================
+common slip of 1, 2 or 3 quarter turns, both quadrants   at least 99.9 % of slips
+corrected at the first pilot after it
+one polarization offset by 1, 2 or 3 quarter turns, the  at most 2 % of events
+other quadrant moved at any of the next four pilots
+the same offset, corrected by the second pilot after it  at least 95 % of events
+the same offset, corrected by the fourth pilot           at least 99.9 % of events
+======================================================== ===================================
 
 16QAM modulation removal
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -10,38 +10,42 @@ also have unit testbenches in ``dv/unit/`` whose vectors are computed from the s
 Top-level cases
 ---------------
 
-====================== ==================================================================== ===============
-Case                   What it shows                                                        Sink
-====================== ==================================================================== ===============
-noise_free_qpsk        noise-free QPSK leaves error-free and bit-exact, latency fixed       always, latency
-random_qpsk_q9         QPSK at Q = 9 dB with phase noise, bit-exact against the model       always
-gaps_0_to_4            idle gaps of 0 to 4 cycles around the near limit                     always
-gaps_stalled           the same stimulus with stalls inside the gaps, same output           gap_stall
-backpressure_random    random ``out_ready``                                                 random
-wait_valid_sink        a demapper that raises ready only after valid                        wait_valid
-reset_mid_traffic      reset with beats in flight, a beat and an APB access in the          always
-                       first cycle after reset
-all_zero               all-zero input for many beats                                        always
-negative_axis_crossing the unwrapped phase crosses the negative real axis between           always
-                       lane 47 and lane 0
-frame_starts           frame starts in several lanes, a disagreeing one at lane 8           always
-                       (pilots at lanes 0, 8 and 40), two in one beat, spacing 64
-apply_rules            APPLY while unsynchronized, APPLY without frame start, CANCEL,       always
-                       PSLVERR cases, PSTRB
-lag_sweep              D of 0, 4 and 16, β, D and U shift switched at lanes 33 and 20       always
-diff_qpsk              differential decoding of precoded QPSK                               always
-qam16_basic            16QAM, noise-free and at a moderate SNR                              always
-mode_switch            QPSK to 16QAM and back at frame starts in lanes 0, 1 and 20,         always
-                       with new β, D and U shift at the same frame start
-regs_new               reset values, readback, PSTRB and PSLVERR of the 16QAM,              always
-                       frequency-loop and signal registers
-freq_loop_acquire      loop pull-in from Δ = 0 at 0.6 Rs/8                                  always
-freq_loop_edge         offset at 0.98 Rs/8 from Δ = 0 and from a loaded Δ near the edge     always
-freq_loop_gaps_a/b/c   one stimulus under three gap patterns, identical expected output     always
-freq_loop_backpressure the same stimulus under random backpressure, same output             random
-freq_loop_zero_input   all-zero input for many beats with the loop on: Δ held, no           always
-                       slips, output recovers
-====================== ==================================================================== ===============
+======================= ==================================================================== ===============
+Case                    What it shows                                                        Sink
+======================= ==================================================================== ===============
+noise_free_qpsk         noise-free QPSK leaves error-free and bit-exact, latency fixed       always, latency
+random_qpsk_q9          QPSK at Q = 9 dB with phase noise, bit-exact against the model       always
+gaps_0_to_4             idle gaps of 0 to 4 cycles around the near limit                     always
+gaps_stalled            the same stimulus with stalls inside the gaps, same output           gap_stall
+backpressure_random     random ``out_ready``                                                 random
+wait_valid_sink         a demapper that raises ready only after valid                        wait_valid
+reset_mid_traffic       reset with beats in flight, a beat and an APB access in the          always
+                        first cycle after reset
+all_zero                all-zero input for many beats                                        always
+negative_axis_crossing  the unwrapped phase crosses the negative real axis between           always
+                        lane 47 and lane 0
+frame_starts            frame starts in several lanes, a disagreeing one at lane 8           always
+                        (pilots at lanes 0, 8 and 40), two in one beat, spacing 64
+apply_rules             APPLY while unsynchronized, APPLY without frame start, CANCEL,       always
+                        PSLVERR cases, PSTRB
+lag_sweep               D of 0, 4 and 16, β, D and U shift switched at lanes 33 and 20       always
+diff_qpsk               differential decoding of precoded QPSK                               always
+qam16_basic             16QAM, noise-free and at a moderate SNR                              always
+mode_switch             QPSK to 16QAM and back at frame starts in lanes 0, 1 and 20,         always
+                        with new β, D and U shift at the same frame start
+regs_new                reset values, readback, PSTRB and PSLVERR of the 16QAM,              always
+                        frequency-loop and signal registers
+freq_loop_acquire       loop pull-in from Δ = 0 at 0.6 Rs/8                                  always
+freq_loop_edge          offset at 0.98 Rs/8 from Δ = 0 and from a loaded Δ near the edge     always
+freq_loop_gaps_a/b/c    one stimulus under three gap patterns, identical expected output     always
+freq_loop_backpressure  the same stimulus under random backpressure, same output             random
+freq_loop_zero_input    all-zero input for many beats with the loop on: Δ held, no           always
+                        slips, output recovers
+restart_on_shift_switch RESTART and a U-shift change of 8 up or down on one beat, 3 and      always
+                        40 cycles behind the previous beat: the cleared state wins
+beta_max_shift_rescale  every ``BETA`` at its largest value, so the state saturates before   always
+                        a U-shift increase and after a decrease
+======================= ==================================================================== ===============
 
 The model refuses to write the four ``freq_loop_gaps``/``backpressure`` cases unless their expected files
 are identical, so a pass of all four shows that gaps and stalls do not change the output.
@@ -65,6 +69,14 @@ target_slips_p64               100 more at P 64, D 8
 target_pol_start_{x,y}{1,2,3}  X or Y alone offset from the first symbol: corrected at the second pilot, the other
                                polarization never wrong
 target_pol_mid                 six single-polarization offsets mid-stream, under the same rule
+target_offsets_start_p32_x1    one polarization offset from the first symbol by 1, 2 or 3 quarter turns, X and Y,
+.. p64_y3                      at P 32 (D 16) and P 64 (D 8): twelve cases of one offset each
+target_offsets_mid_p32, _p64   36 offsets each, X and Y in turn, 1, 2 and 3 quarter turns, moved across every
+                               position relative to the pilots. Every offset is corrected and flagged by the
+                               fourth pilot at or after it. Over the 84 offsets of the group at least 95 percent
+                               are corrected by the second pilot and at most 2 percent put the other polarization
+                               into the wrong quadrant for a pilot interval (measured by the check of
+                               target_offsets_mid_p64 on all fourteen cases)
 target_qam16_accuracy_lw0      16QAM at Q = 5.72 dB on the inner-ring scale (BER 2e-2 with a known phase),
 .. lw16                        linewidth times symbol time 0 to 1.6e-3, D 16, β from eq. (12), 4,000 beats: RTL Q
                                within 0.3 dB of the float64 model, bursts equal to the bit-true model's
@@ -78,6 +90,33 @@ target_freq_acquire_*          offsets of plus and minus 0.3, 0.6, 0.9 and 0.98 
                                at the far edge, one at GAIN 2: from beat 40/μ on, right quadrant from the second
                                pilot past it and BER at most twice the known-phase figure
 ============================== ======================================================================================
+
+A pilot interval counts as being in the right quadrant when at least three quarters of its symbols carry the
+transmitted quadrant, and an offset counts as corrected at the pilot from which every later interval up to the
+next offset is right.
+
+Pilot judgement figures
+-----------------------
+
+The model's self-test measures the pilot judgement itself, with the function the model uses for the engine, in
+``make test-model`` (recorded as ``model/pilot_judgement``). The pilot vectors come from a bit-true run of the
+model at Q = 9 dB, P 32, D 16 and linewidth times symbol time 1e-4 without slips, and every event is a window of
+12 consecutive pilots of that run, one window starting at each of 40,000 pilots. The first four pilots of a
+window are judged as they are, so that the pending differences start as noise left them. From the fifth on,
+both polarizations (a common slip) or one of them is turned by 1, 2 or 3 quarter turns. The rule lies within a
+few tenths of a percent of two of its limits, where 10,000 events would leave a sampling error of about 0.14
+percent. The test also prints common slips met by a pending difference equal to them, for information.
+
+=============================================================== ====================
+Measure, per size and polarization, over 40,000 events          Target
+=============================================================== ====================
+common slip not corrected on both polarizations at its first    under 0.1 percent
+pilot
+single-polarization offset corrected by its second pilot        at least 95 percent
+the same, by its fourth pilot                                   at least 99.9 percent
+the other polarization's quadrant moved at any of the four      at most 2 percent
+pilots from the offset on
+=============================================================== ====================
 
 Formal proofs
 -------------
