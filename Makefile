@@ -273,10 +273,12 @@ gls-synth:
 EQUIV_DIR ?= $(BUILD)/equiv
 EQUIV_NETLIST ?= $(GLS_NETLIST)
 EQUIV_STAGES ?= $(GLS_SYNTH_DIR)/stages
+# The checker stops itself at its budget, and this limit catches a run that does not
+EQUIV_TIMEOUT ?= $(shell echo $$(( $(EQUIV_WALL_S) + 900 )))
 
 equiv:
 	@rm -rf $(RESULTS_DIR)/equiv
-	-@$(RESULTS) run equiv/$(top_layout) -- $(call equiv_run,$(EQUIV_DIR)/$(top_layout),$(top_layout),\
+	-@$(RESULTS) run --timeout $(EQUIV_TIMEOUT) equiv/$(top_layout) -- $(call equiv_run,$(EQUIV_DIR)/$(top_layout),$(top_layout),\
 	  $(list_layout),$(EQUIV_NETLIST),$(EQUIV_STAGES))
 	@$(SUMMARY) equiv
 
