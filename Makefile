@@ -235,7 +235,7 @@ synth:
 GLS_DIR ?= $(BUILD)/gls
 GLS_SYNTH_DIR ?= $(GLS_DIR)/synth
 GLS_NETLIST ?= $(GLS_SYNTH_DIR)/$(top_layout).v
-GLS_CASES ?= noise_free_qpsk reset_mid_traffic
+GLS_CASES ?= noise_free_qpsk reset_mid_traffic restart_mid_traffic backpressure_random qam16_basic frame_starts
 GLS_TIMEOUT ?= 1800
 GLS_FILES = $(GLS_NETLIST) -F dv/gls/gls.f
 GLS_RTL_FILES = +define+CPR_TB_LAYOUT -F $(list_layout) -F $(TB_LIST)
