@@ -235,7 +235,7 @@ synth:
 GLS_DIR ?= $(BUILD)/gls
 GLS_SYNTH_DIR ?= $(GLS_DIR)/synth
 GLS_NETLIST ?= $(GLS_SYNTH_DIR)/$(top_layout).v
-GLS_CASES ?= noise_free_qpsk reset_mid_traffic
+GLS_CASES ?= noise_free_qpsk reset_mid_traffic restart_mid_traffic backpressure_random qam16_basic frame_starts
 GLS_TIMEOUT ?= 1800
 GLS_FILES = $(GLS_NETLIST) -F dv/gls/gls.f
 GLS_RTL_FILES = +define+CPR_TB_LAYOUT -F $(list_layout) -F $(TB_LIST)
@@ -273,10 +273,12 @@ gls-synth:
 EQUIV_DIR ?= $(BUILD)/equiv
 EQUIV_NETLIST ?= $(GLS_NETLIST)
 EQUIV_STAGES ?= $(GLS_SYNTH_DIR)/stages
+# The checker stops itself at its budget, and this limit catches a run that does not
+EQUIV_TIMEOUT ?= $(shell echo $$(( $(EQUIV_WALL_S) + 900 )))
 
 equiv:
 	@rm -rf $(RESULTS_DIR)/equiv
-	-@$(RESULTS) run equiv/$(top_layout) -- $(call equiv_run,$(EQUIV_DIR)/$(top_layout),$(top_layout),\
+	-@$(RESULTS) run --timeout $(EQUIV_TIMEOUT) equiv/$(top_layout) -- $(call equiv_run,$(EQUIV_DIR)/$(top_layout),$(top_layout),\
 	  $(list_layout),$(EQUIV_NETLIST),$(EQUIV_STAGES))
 	@$(SUMMARY) equiv
 
