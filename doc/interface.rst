@@ -77,7 +77,9 @@ value exceeds ``QAM.SLICE`` and bit 3 likewise for the quadrature value, which g
 (levels -3, -1, +1, +3 become 11, 01, 00, 10 as bits 2 and 0 read from bit 2 down). Bits 3 and 2 are zero in
 QPSK mode. With differential decoding, bits 1 and 0 carry the quadrant difference instead (see the design
 document), and bits 3 and 2 are unchanged. Lane k of an output beat is
-always lane k of the input beat that produced it.
+always lane k of the input beat that produced it. While ``out_valid_o`` is low, ``slip``, both pilot error
+flags, ``pilot_mask`` and ``frame_start`` are 0, from the first cycle of reset on, and the symbol fields hold
+no defined value.
 
 Stream protocol
 ---------------

@@ -182,6 +182,7 @@ module cpr_derot #(
 
   out_beat_t beat_d;
   out_beat_t beat_q;
+  out_beat_t head_beat;
 
   logic push;
   logic push_ready;
@@ -368,9 +369,22 @@ module cpr_derot #(
       .in_entry_i(beat_q),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
-      .out_entry_o(out_beat_o),
+      .out_entry_o(head_beat),
       .full_next_o(stall_request_o)
   );
+
+  // The buffer's entries have no reset, so the flags are held at 0 while no beat is shown. The demapper then
+  // sees known flags from the first cycle after reset, as it would see them from a reset register.
+  always_comb begin
+    out_beat_o = head_beat;
+    if (!out_valid_o) begin
+      out_beat_o.slip = 1'b0;
+      out_beat_o.pilot_error_y = 1'b0;
+      out_beat_o.pilot_error_x = 1'b0;
+      out_beat_o.pilot_mask = '0;
+      out_beat_o.frame_start = '0;
+    end
+  end
 
   assign apply_done_o = push && est_switch_q[Stages-1];
 

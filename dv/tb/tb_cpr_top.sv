@@ -327,8 +327,7 @@ module tb_cpr_top;
   else finish(1'b0, "a ready or valid output high in reset");
 
   // The flip-flops may start at X, as they do in a gate-level run, so a control register without a reset
-  // shows here as an unknown output. The flags of the output beat are only checked while it is presented
-  // (above), because the output register belongs to the datapath, which has no reset.
+  // shows here as an unknown output. The flags of the output beat count as control outputs.
   logic [2*Lanes+2:0] out_flags;
   assign out_flags = {
     out_beat.slip,
@@ -337,25 +336,13 @@ module tb_cpr_top;
     out_beat.pilot_mask,
     out_beat.frame_start
   };
-  bit flags_unknown_seen;
-  initial flags_unknown_seen = 1'b0;
 
   assert property (@(posedge clk) started && rst_n === 1'b1 |-> !$isunknown(
-      {in_ready, out_valid, apb_resp.pready, apb_resp.pslverr}
+      {in_ready, out_valid, apb_resp.pready, apb_resp.pslverr, out_flags}
   ))
   else
     finish(1'b0, $sformatf("a control output unknown %0d cycles after release", cycles_out_of_reset
            ));
-
-  always @(posedge clk) begin
-    if (started && rst_n === 1'b1 && out_valid === 1'b0 && $isunknown(
-            out_flags
-        ) && !flags_unknown_seen) begin
-      flags_unknown_seen = 1'b1;
-      $display("tb: output flags unknown while out_valid_o is low, %0d cycles after release",
-               cycles_out_of_reset);
-    end
-  end
 
   // Watchdog: waiting is counted while a beat, a register access or a delivery is outstanding
   always @(posedge clk) begin
