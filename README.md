@@ -90,7 +90,7 @@ Every figure below was measured on the RTL of this version.
 | Filter multiplies | at most 10 per symbol per polarization | 7.08 (680 a beat, 14.2 per lane for both polarizations) | `make synth` |
 | Clock, 48 lanes, slow corner | 360 MHz | +45 ps with synthesis's placement estimate; -304 ps with ideal clocks and no buffer repair (known issue) | `make synth` |
 | Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 403,410 cells from synthesis, 449,661 after layout, 0.0634 mm2, 58.4 percent utilization; every one of 520,657 nets routed, 0 DRC violations; WC setup +315.0 ps and hold +43.3 ps, BC setup +1021.1 ps and hold +19.5 ps; 2.1 min synthesis and 16.1 min layout on 5 threads | `make pnr` |
-| Equivalence of the routed 12-lane netlist | proved | run on this version not finished when this table was written; the routed netlists of the two RTL versions before it (which differ from it only in the output flags held at 0 while no beat is shown) were proved equal to their RTL, 543 outputs, about 30 minutes on 3 threads | `make equiv` |
+| Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 21 minutes on 8 threads | `make equiv` (`EQUIV_NETLIST=build/pnr/out/cpr_top_layout.v EQUIV_STAGES=build/pnr/out/stages`) |
 | Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`) pass on the RTL and on the routed netlist (449,661 cells), every flip-flop starting at X and the testbench checking that every control output, the output beat's flags and lane vectors included, is known once reset is released; 14 of 14 checks in about a minute | `make gls` |
 | Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,551 of 1,593), 96.2 percent of branches (750 of 780), no exclusions, 29 of 29 cover points | `make coverage` |
 | Formal proofs | lane order, nothing lost or duplicated, at most one correction per pilot | unbounded: stream order on the 4-lane skeleton, the pilot judgement at 12 and 48 lanes, the ingress slots at 48 lanes and the port rules of the 12-lane top; bounded to 54 cycles on the 12-lane top: each beat delivered exactly once, in order, lanes in place, and within 38 cycles while `out_ready` is high (known issue) | `make formal` |
