@@ -190,7 +190,7 @@ Register map
 =========== ================== ====== ====================================================================
 Offset      Name               Access Description
 =========== ================== ====== ====================================================================
-0x000       ``ID``             RO     0x4350_5201
+0x000       ``ID``             RO     block and revision, 0x4350_5210 in release 1.0
 0x004       ``CTRL``           WO     actions, reads as zero
 0x008       ``STATUS``         RO     engine state
 0x010       ``MODE``           RW     symbol settings, shadowed
@@ -214,6 +214,19 @@ Offset      Name               Access Description
 
 ``BETA[j]`` sits at 0x100 + 4 (j - 1) and ``PILOT[i]`` at 0x200 + 4 i. In the layout build ``BETA`` has 12
 entries and 0x130 to 0x1BC are unmapped.
+
+``ID`` (read only):
+
+===== ========== =========================================================================
+Bits  Field      Description
+===== ========== =========================================================================
+3:0   MINOR      minor revision, 0 in release 1.0
+7:4   MAJOR      major revision, 1 in release 1.0
+31:8  BLOCK      0x435052, "CPR" in ASCII
+===== ========== =========================================================================
+
+Software should check ``BLOCK`` and ``MAJOR``. A change of ``MINOR`` keeps the register map and the
+behaviour at the ports, and a change of ``MAJOR`` may change either.
 
 ``CTRL`` (write only, reads 0):
 

@@ -39,7 +39,7 @@ module cpr_regs #(
   localparam int unsigned Lanes = CFG.lanes;
   localparam int unsigned WordWidth = ApbAddrWidth - 2;
   localparam int unsigned IndexWidth = $clog2(PilotTableDepth);
-  localparam logic [31:0] IdValue = 32'h4350_5201;
+  localparam logic [31:0] IdValue = 32'h4350_5210;
 
   typedef logic [WordWidth-1:0] word_t;
 

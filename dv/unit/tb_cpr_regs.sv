@@ -269,7 +269,7 @@ module tb_cpr_regs #(
     @(posedge clk);
     #1;
     if (resp.pready !== 1'b1) fail("PREADY low after the first edge");
-    if (resp.prdata !== 32'h4350_5201 || resp.pslverr !== 1'b0) fail("held access after reset");
+    if (resp.prdata !== 32'h4350_5210 || resp.pslverr !== 1'b0) fail("held access after reset");
     @(posedge clk);
     #1;
     req.psel = 1'b0;
@@ -277,7 +277,7 @@ module tb_cpr_regs #(
   endtask
 
   task automatic reset_values();
-    read_expect(AddrId, 32'h4350_5201);
+    read_expect(AddrId, 32'h4350_5210);
     read_expect(AddrCtrl, 32'h0);
     read_expect(AddrStatus, 32'h0);
     read_expect(AddrMode, 32'h0);
@@ -409,7 +409,7 @@ module tb_cpr_regs #(
 
     // ID and STATUS ignore writes, CTRL reads zero
     write_expect(AddrId, 32'h0, 1'b0);
-    read_expect(AddrId, 32'h4350_5201);
+    read_expect(AddrId, 32'h4350_5210);
     write_expect(AddrStatus, 32'hffff_ffff, 1'b0);
     read_expect(AddrStatus, 32'h0);
     read_expect(AddrCtrl, 32'h0);
