@@ -1,12 +1,9 @@
-// Pilot judgement and per-polarization slip quadrants
-//
-// Each pilot slot brings the derotated X and Y pilot symbols of its lane. In the first cycle everything that
-// does not depend on the quadrant state is worked out and registered as tables over the state: for each pair
-// of quadrants the common rotation, the margin test of the common rotation against the pair of own
-// rotations and the quadrants that either outcome leads to. In the second cycle the slots are judged in lane
-// order, each seeing the state left by the one before, so the loop is only table selects. Its per-slot
-// results are registered, and the beat's counts, flags, residual sums and per-lane quadrants are formed from
-// them after the register. A restart beat is judged from a cleared state.
+// The slip corrector judges the derotated X and Y symbols of each pilot slot and keeps the slip quadrants of
+// both polarizations. In the first cycle we work out everything that does not depend on the quadrant state
+// and register it as tables indexed by that state, which hold for each pair of quadrants the common rotation,
+// the margin test and the quadrants that either outcome leads to. In the second cycle the slots are judged in
+// lane order, each from the state left by the one before, so the loop is only table selects. The beat's
+// counts, flags, residual sums and per-lane quadrants are formed from the registered per-slot results.
 module cpr_slip
   import cpr_pkg::*;
 #(
@@ -129,8 +126,8 @@ module cpr_slip
     return magnitude_t'(v[SampleWidth-1] ? -v : v);
   endfunction
 
-  // |u| + |v| - |u + v| is 2 min(|u|, |v|) when u and v have opposite signs and 0 otherwise. A zero term
-  // gives 0 either way, so the sign of a negated zero does not matter.
+  // Half of |u| + |v| - |u + v|, which is 2 min(|u|, |v|) for opposite signs and 0 otherwise. A zero term
+  // gives 0 either way, so the sign bit of a negated zero does not matter.
   function automatic magnitude_t overlap(logic negative_u, magnitude_t u, logic negative_v,
                                          magnitude_t v);
     if (negative_u == negative_v) begin
@@ -187,10 +184,11 @@ module cpr_slip
   logic [Slots-1:0][1:0] parity_q;
   residual_t [Slots-1:0][ParityPairs-1:0] candidate_q;
 
-  // Cycle 1: per-pilot view. It is worked out on the pilots as received and only then permuted by the table
-  // values, because a quarter turn of a pilot only moves its relations to another rotation index. With
-  // a0 = x (-j)^(p_X) and b0 = y (-j)^(p_Y), a0 (-j)^q is x (-j)^(q + p_X), and a0 (-j)^(q_X) + b0 (-j)^(q_Y)
-  // is (x + y (-j)^(q_Y - q_X + p_Y - p_X)) (-j)^(q_X + p_X).
+  // Cycle 1, view of each pilot
+  // We work on the pilots as received and apply the table values only as an index, because a quarter turn
+  // of a pilot just moves its relations to another rotation. With a0 = x (-j)^(p_X) and b0 = y (-j)^(p_Y),
+  // a0 (-j)^q is x (-j)^(q + p_X), and a0 (-j)^(q_X) + b0 (-j)^(q_Y) is
+  // (x + y (-j)^(q_Y - q_X + p_Y - p_X)) (-j)^(q_X + p_X).
   for (genvar s = 0; s < Slots; s++) begin : g_view
     cplx_sum_t pilot_x;
     cplx_sum_t pilot_y;
@@ -231,10 +229,10 @@ module cpr_slip
 
     assign power = power_t'(magnitude[0] + magnitude[1]);
 
-    // (vi - vr)^2 and (vr + vi)^2 of a0 and b0, from the magnitude and vr vi. A quarter turn swaps the two
-    // and a half turn keeps them, so the table values only swap them when odd, and the corrected vectors
-    // pick one of four sums by the parities of the new quadrants, indexed {X odd, Y odd}. The den sum of a
-    // parity pair is the num sum of its complement.
+    // Residual squares (vi - vr)^2 and (vr + vi)^2 of a0 and b0
+    // A quarter turn swaps the two and a half turn keeps them, so an odd table value swaps them, and the
+    // parities of the new quadrants ({X odd, Y odd}) pick one of four sums. The denominator sum of a parity
+    // pair is the numerator sum of its complement.
     for (genvar p = 0; p < 2; p++) begin : g_square
       assign raw_skew[p] = residual_t'(magnitude[p] - (re_im[p] <<< 1));
       assign raw_diagonal[p] = residual_t'(magnitude[p] + (re_im[p] <<< 1));
@@ -250,7 +248,8 @@ module cpr_slip
     assign view_d[s].residual[2] = diagonal_square[0] + skew_square[1];
     assign view_d[s].residual[3] = diagonal_square[0] + diagonal_square[1];
 
-    // D / 2 of x and y (-j)^f. The terms of y (-j)^f are those of y, swapped for odd f and negated.
+    // Margin D / 2 of x and y (-j)^f
+    // The terms of y (-j)^f are those of y, swapped for odd f, with the signs the rotation gives.
     assign size_x = {magnitude_of(pilot_x_i[s].im), magnitude_of(pilot_x_i[s].re)};
     assign size_y = {magnitude_of(pilot_y_i[s].im), magnitude_of(pilot_y_i[s].re)};
 
@@ -343,7 +342,7 @@ module cpr_slip
       end
     end
 
-    // Lanes from the pilot's own on, where its quadrants will be in force
+    // Lanes from the pilot on, where its quadrants are in force
     for (genvar k = 0; k < Lanes; k++) begin : g_reach
       assign reach_d[s][k] = slot_i[s].valid && (slot_i[s].lane <= lane_t'(k));
     end
@@ -369,8 +368,7 @@ module cpr_slip
     end
   end
 
-  // Cycle 2
-  // Judgement in lane order
+  // Cycle 2, judgement in lane order
   always_comb begin
     slip_state_t state;
     state = state_q;
@@ -428,8 +426,8 @@ module cpr_slip
     state_d = state;
   end
 
-  // Quadrant state, which moves only on beats. A restart beat clears it as the beat enters the judgement,
-  // which keeps the restart select off the loop.
+  // Quadrant state
+  // A restart beat clears it one cycle ahead of its judgement, to keep the restart select off the loop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '0;
@@ -475,9 +473,9 @@ module cpr_slip
     end
   end
 
-  // The beat's counts, flags, residual sums and per-lane quadrants are formed after the register, to keep
-  // them and their fan-out off the judgement loop. Their readers are the monitors and registers at the input
-  // of the final derotation, which have the rest of the cycle.
+  // Beat results
+  // These are formed after the per-slot register, to keep them and their fan-out off the judgement loop.
+  // Their readers, the monitors and the input registers of the final derotation, have the rest of the cycle.
   always_comb begin
     residual_num_o = '0;
     residual_den_o = '0;
@@ -495,6 +493,7 @@ module cpr_slip
   assign slip_o = |slip_q;
   assign pilot_error_x_o = |error_x_q;
   assign pilot_error_y_o = |error_y_q;
+
   // Quadrants in force per lane
   always_comb begin
     for (int unsigned k = 0; k < Lanes; k++) begin

@@ -1,11 +1,10 @@
-// Root, unwrap and slip corrector
-//
-// A CORDIC per lane takes the arg of the estimate, and the crossings of the negative real axis are counted
-// across the beat as a prefix sum modulo 4 seeded from the last lane of the previous beat, which gives the
-// phase estimate. The symbols at the pilot lanes are picked out at the input and carried alone. Stage 8 also
-// forms the table index at each pilot lane, stage 9 derotates the pilots exactly as the final derotation will
-// do it, and the last two stages judge them and update the slip quadrants. The pilots of a beat without
-// signal are not judged. A restart beat starts from a zero previous angle, cycle count and slip state.
+// The unwrap unit turns the Wiener filter's estimates into the phase estimate of every lane and corrects
+// cycle slips at the pilots. A CORDIC per lane takes the arg of each estimate, and the crossings of the
+// negative real axis are counted across the beat as a prefix sum modulo 4, seeded by the last lane of the
+// previous accepted beat. The pilot symbols are picked out at the input and carried alone, and stage 9
+// derotates them exactly as the final derotation will, from the table index that stage 8 forms at each pilot
+// lane. The last two stages judge the pilots of beats with signal and update the slip quadrants of both
+// polarizations.
 module cpr_unwrap #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
@@ -200,7 +199,7 @@ module cpr_unwrap #(
       .data_o(pilot_symbols)
   );
 
-  // Stages 1 to 7: arg of every estimate
+  // Arg of every estimate in stages 1 to 7
   for (genvar k = 0; k < Lanes; k++) begin : g_lane
     cpr_cordic u_cordic (
         .clk_i(clk_i),
@@ -210,7 +209,8 @@ module cpr_unwrap #(
     );
   end
 
-  // Stage 8: crossings of the negative real axis
+  // Crossings of the negative real axis in stage 8
+  // A restart beat starts from a zero previous angle and cycle count.
   assign restart_angle  = info_q[StageAngle-1].valid && info_q[StageAngle-1].restart;
   assign angle_previous = restart_angle ? '0 : angle_last_q;
   assign count_previous = restart_angle ? '0 : count_last_q;
@@ -256,9 +256,9 @@ module cpr_unwrap #(
     end
   end
 
-  // Table index at each pilot lane, as the derotation will form it there, and the table values. The
-  // crossings up to the pilot are summed by a tree of their own beside the prefix sum, so that no lane select
-  // follows it. The table offset depends on the angle alone and is looked up meanwhile.
+  // Table index and values at each pilot lane
+  // We sum the crossings up to the pilot in a separate tree beside the prefix sum, so that no lane select
+  // follows the prefix sum. The table offset depends on the angle alone and is looked up meanwhile.
   for (genvar s = 0; s < Slots; s++) begin : g_pilot_index
     always_comb begin
       lane_t lane;
@@ -336,7 +336,7 @@ module cpr_unwrap #(
       .data_o(theta_o)
   );
 
-  // Stage 9: pilot derotation
+  // Pilot derotation in stage 9
   for (genvar s = 0; s < Slots; s++) begin : g_derotate
     assign pilot_x_d[s] = saturate_pair(derotate(pilot_symbols.x[s], pilot_trig_q[s]));
     assign pilot_y_d[s] = saturate_pair(derotate(pilot_symbols.y[s], pilot_trig_q[s]));
@@ -349,7 +349,7 @@ module cpr_unwrap #(
     end
   end
 
-  // Stages 10 and 11: judgement and quadrants
+  // Judgement and quadrants in stages 10 and 11
   assign judge = info_q[StageTrig-1].valid && signal_q[StageTrig-1];
 
   cpr_slip #(
