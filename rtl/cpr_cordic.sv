@@ -1,10 +1,8 @@
-// Pipelined vectoring CORDIC for the arg of a 20-bit vector
-//
-// The first stage folds the vector into the right half-plane, and five more stages run two iterations
-// each. Such a stage sums both outcomes of its second iteration straight from its registered input, and the
-// sign of the middle Y, found by an adder of its own, only selects between them. Only the angle is kept, so
-// the last stage finds the sign of Y after iteration 10 and selects one of two values of z, rounded to the
-// top OutputWidth bits. A zero vector has no arg and gives 0.
+// Pipelined vectoring CORDIC that gives the arg of a 20-bit vector, and 0 for a zero vector. The first stage
+// folds the vector into the right half-plane, and each of the next five stages runs two iterations. Such a
+// stage sums both outcomes of its second iteration straight from its registered input, while an adder of its
+// own finds the sign of the middle Y, which only selects. Only the angle is kept, so the last stage takes
+// iteration 10 only as far as the sign of Y and selects one of two values of z, rounded to OutputWidth bits.
 module cpr_cordic
   import cpr_pkg::*;
 #(
@@ -142,7 +140,9 @@ module cpr_cordic
       y_carry = !y_negative;
     end
 
-    // The middle values shifted for the second iteration, split so that no carry chain comes first
+    // Middle values shifted for the second iteration
+    // We split each shift of a sum as floor((a + b) / 2^k) = (a >> k) + (b >> k) + c, with c the carry out
+    // of the low k bits of a + b, so that no carry chain comes first.
     always_comb begin
       x_low = {1'b0, current.x[Shift:0]} + {1'b0, x_addend[Shift:0]} + (NextShift + 1)'(x_carry);
       y_low = {1'b0, current.y[Shift:0]} + {1'b0, y_addend[Shift:0]} + (NextShift + 1)'(y_carry);
@@ -182,7 +182,7 @@ module cpr_cordic
     end
   end
 
-  // Last stage: the sign of Y after iteration 10 selects the rounded z of iteration 11
+  // Last stage, where the sign of Y after iteration 10 selects the rounded z of iteration 11
   // verilator lint_off UNUSEDSIGNAL
   cordic_state_t last;
   vector_t last_y;
