@@ -1,4 +1,4 @@
-// Pipelined Brent-Kung prefix scan with power-of-beta weights, one level per stage.
+// This Brent-Kung prefix scan weights each term by a power of beta and runs one level per pipeline stage.
 // Level s of the up-sweep adds the weighted value 2^s lanes below into every 2^(s+1)-th lane, and the
 // down-sweep then fills in the lanes between, so lane k ends with sum_i beta^i x[k-i]. Stages past the
 // last level only delay the result, which lets scans of different length finish together.

@@ -1,9 +1,7 @@
-// Two-entry output buffer
-//
-// The oldest entry always sits in the head register, so the output needs no read multiplexer. A push goes
-// to the head when the buffer is empty or its only entry leaves in the same cycle, and to the tail
-// otherwise. full_next_o tells the owner that the buffer will hold two entries after this cycle, in time
-// to stop the pipeline that feeds it.
+// Two-entry output buffer whose oldest entry always sits in the head register, so the output needs no read
+// multiplexer. A push goes to the head when the buffer is empty or its only entry leaves in the same cycle,
+// and to the tail otherwise. The full_next_o flag tells the owner that the buffer will hold two entries after
+// this cycle, in time to stop the pipeline that feeds it.
 module cpr_skid #(
     parameter type entry_t = logic
 ) (
