@@ -126,7 +126,7 @@ module cpr_slip
     return magnitude_t'(v[SampleWidth-1] ? -v : v);
   endfunction
 
-  // Half of |u| + |v| - |u + v|, which is 2 min(|u|, |v|) for opposite signs and 0 otherwise. A zero term
+  // Half of |u| + |v| - |u + v|, that is min(|u|, |v|) for opposite signs and 0 otherwise. A zero term
   // gives 0 either way, so the sign bit of a negated zero does not matter.
   function automatic magnitude_t overlap(logic negative_u, magnitude_t u, logic negative_v,
                                          magnitude_t v);
@@ -427,7 +427,7 @@ module cpr_slip
   end
 
   // Quadrant state
-  // A restart beat clears it one cycle ahead of its judgement, to keep the restart select off the loop.
+  // A restart beat clears it as the beat enters cycle 2, to keep the restart select off the loop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '0;
