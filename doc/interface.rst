@@ -1,16 +1,19 @@
 Alterf-CPR interface
 ====================
 
-This document specifies what is seen at the ports of ``cpr_top``: the two streams, the register port, reset,
-the register map and the rules by which settings take effect. It is written to be verified from. The
-arithmetic that produces the output values is specified in the design document (``doc/design.rst``, section
-"Arithmetic"), and a bit-true model of it gives the expected output of every test.
+The engine sits between the adaptive equalizer and the soft demapper. In every cycle the equalizer can hand
+it one beat of 48 X and 48 Y symbols, and a fixed number of cycles later the engine hands the same symbols to
+the demapper, derotated and sliced, with a slip flag and two pilot error flags for the beat. Software sets the
+engine up and reads its monitors over a 32-bit APB4 port. What follows is what a testbench sees at these
+ports. The output values themselves are defined bit for bit in the design document (section "Arithmetic"),
+and a bit-true model of that section gives the expected output of every test.
 
 Ports
 -----
 
-The top takes one configuration struct and four type parameters. The defaults give the full 48-lane build.
-The layout build uses ``CPR_CFG_LAYOUT`` and the ``*_layout_t`` types of ``cpr_beat_pkg``.
+The top (``cpr_top``) takes one configuration struct and five type parameters. The defaults give the full
+48-lane build. The 12-lane layout build (``cpr_top_layout``) uses ``CPR_CFG_LAYOUT`` and the ``*_layout_t``
+types of ``cpr_beat_pkg``.
 
 ================ ============================== ===============================================================
 Parameter        Default                        Meaning
@@ -41,9 +44,10 @@ Port             Direction Type           Description
 Beats
 ~~~~~
 
-Every field is a packed struct member, listed from the most significant bit down. ``cplx8_t`` is
-``{re, im}`` with two signed 8-bit fields, so ``re`` is the upper byte. Arrays are packed with lane 0 in the
-least significant position. With 48 lanes the input beat is 1,584 bits and the output beat 2,019 bits.
+The beats are packed structs, and the tables list their fields from the most significant bit down.
+``cplx8_t`` is ``{re, im}`` with two signed 8-bit fields, so ``re`` is the upper byte. Arrays are packed with
+lane 0 in the least significant position. With 48 lanes the input beat is 1,584 bits and the output beat
+2,019 bits.
 
 Input beat (``in_beat_t``):
 
@@ -71,96 +75,93 @@ Field             Type                    Meaning
 ``soft_x``        ``cplx8_t [LANES-1:0]`` X derotated symbols
 ================= ======================= ==============================================================
 
-A hard decision holds the in-phase sign in bit 0 and the quadrature sign in bit 1, each 1 when the soft value
-is negative. This is Gray mapping for QPSK. In 16QAM mode bit 2 is 1 when the magnitude of the in-phase soft
-value exceeds ``QAM.SLICE`` and bit 3 likewise for the quadrature value, which gives Gray mapping per axis
-(levels -3, -1, +1, +3 become 11, 01, 00, 10 as bits 2 and 0 read from bit 2 down). Bits 3 and 2 are zero in
-QPSK mode. With differential decoding, bits 1 and 0 carry the quadrant difference instead (see the design
-document), and bits 3 and 2 are unchanged. Lane k of an output beat is
-always lane k of the input beat that produced it. While ``out_valid_o`` is low, ``slip``, both pilot error
-flags, ``pilot_mask`` and ``frame_start`` are 0, from the first cycle of reset on, and the symbol fields hold
-no defined value.
+Lane k of an output beat is always lane k of the input beat that produced it. While ``out_valid_o`` is low,
+``slip``, both pilot error flags, ``pilot_mask`` and ``frame_start`` are 0 from the first cycle of reset on,
+and the symbol fields hold no defined value.
+
+A hard decision is sliced from the soft output of its lane as follows.
+
+===== =============================== ===============================================
+Bit   QPSK                            16QAM
+===== =============================== ===============================================
+0     1 when the in-phase value < 0   as for QPSK
+1     1 when the quadrature value < 0 as for QPSK
+2     0                               1 when the in-phase magnitude > ``QAM.SLICE``
+3     0                               1 when the quadrature magnitude > ``QAM.SLICE``
+===== =============================== ===============================================
+
+This is Gray mapping for QPSK, and Gray mapping per axis for 16QAM. Reading bits 2 and 0 of the in-phase
+axis, for example, the levels -3, -1, +1 and +3 give 11, 01, 00 and 10. With differential decoding, bits 1 and
+0 carry the quadrant difference of the design document instead, and bits 3 and 2 are unchanged.
 
 Stream protocol
 ---------------
 
 A beat is accepted in a cycle where ``in_valid_i`` and ``in_ready_o`` are both high, and delivered in a cycle
-where ``out_valid_o`` and ``out_ready_i`` are both high. The usual valid and ready rules hold on both sides.
-Once ``in_valid_i`` is high it may fall again without a transfer, because the engine never depends on it
-staying high. ``out_valid_o`` stays high and ``out_beat_o`` stable until the beat is delivered. The demapper
-may hold ``out_ready_i`` low until it sees ``out_valid_o``.
+where ``out_valid_o`` and ``out_ready_i`` are both high. The usual valid and ready rules hold on both sides,
+with one relaxation at the input. Once ``in_valid_i`` is high it may fall again without a transfer, because
+the engine does not depend on it staying high. ``out_valid_o`` stays high and ``out_beat_o`` stable until the
+beat is delivered. The demapper may hold ``out_ready_i`` low until it sees ``out_valid_o``.
 
 Symbols are numbered in the order they were accepted. Cycles without an accepted beat carry no symbol, so the
 phase estimate, the frequency accumulator, the cycle count, the slip quadrants and the pilot counter advance
 only on accepted beats.
 
-Gaps and the near tag
-~~~~~~~~~~~~~~~~~~~~~
-
-The engine counts the idle input cycles before each accepted beat, which are the cycles with ``in_valid_i``
-low since the previous accepted beat, whether the engine was stalled in them or not. A beat is *near* when
-there were at most ``GAP_SLACK`` (2) of them. A cycle with ``in_valid_i`` high and ``in_ready_o`` low is not
-idle. The first beat after reset is never near.
-
-The phase estimate of beat m uses the symbols of beat m+1 exactly when beat m+1 is near and does not switch
-estimator settings (see "Settings"). Otherwise beat m is finished from its own symbols alone. The output of
-the engine is therefore a function of the accepted symbols, their near tags, the register writes and the
-points at which settings were applied. Stalls never change it.
-
 Latency and stalls
 ~~~~~~~~~~~~~~~~~~
 
-The engine is one pipeline that advances as a whole. A cycle without an accepted beat sends a bubble down it.
-A beat accepted in cycle t is presented on ``out_valid_o`` in cycle t + L, where L = 38 is the fixed latency
-of this build (``cpr_pkg::Latency``, within the specification's limit of 40), counting only cycles in which the
-pipeline advanced.
+The engine is one pipeline that advances as a whole, and a cycle without an accepted beat sends a bubble down
+it. A beat accepted in cycle t is presented on ``out_valid_o`` in cycle t + L, counting only cycles in which
+the pipeline advanced. L = 38 is the fixed latency of this build (``cpr_pkg::Latency``, within the
+specification's limit of 40).
 
 The output stage is a two-entry buffer. The pipeline stops in a cycle exactly when the buffer held two beats
-at the end of the previous cycle. This is the only condition that stops it, so low ``out_ready_i`` with an
-empty or half-full buffer costs nothing, and a demapper that waits for ``out_valid_o`` before raising
-``out_ready_i`` cannot deadlock the link. ``in_ready_o`` is high exactly in the cycles in which the pipeline
-advances. A stopped cycle is called a stall. Nothing is lost, duplicated or reordered by gaps or stalls.
+at the end of the previous cycle, and nothing else stops it. A low ``out_ready_i`` with an empty or half-full
+buffer therefore costs nothing, and a demapper that waits for ``out_valid_o`` before raising ``out_ready_i``
+cannot deadlock the link. ``in_ready_o`` is high exactly in the cycles in which the pipeline advances. We call
+a stopped cycle a stall. Gaps and stalls lose, duplicate or reorder nothing.
 
-Reset
-~~~~~
+Gaps and the near tag
+~~~~~~~~~~~~~~~~~~~~~
 
-``rst_ni`` resets every control register asynchronously. Its release is synchronized inside the engine with two
-flip-flops. While the engine is in reset ``in_ready_o``, ``out_valid_o`` and ``PREADY`` are low, and no
-transfer is accepted. ``in_ready_o`` and ``PREADY`` go high after the third rising edge of ``clk_i`` that
-follows the rise of ``rst_ni``, and a beat or an APB access presented in that first cycle is accepted. An APB
-access that is under way while the engine is in reset is held by the low ``PREADY`` and completes in that
-first cycle.
+The phase estimate of a beat looks a few symbols into the next beat when it can. For this the engine counts
+the idle input cycles before each accepted beat, which are the cycles with ``in_valid_i`` low since the
+previous accepted beat, whether the engine was stalled in them or not. A cycle with ``in_valid_i`` high and
+``in_ready_o`` low is not idle. A beat is *near* when there were at most ``GAP_SLACK`` (2) idle cycles before
+it. The first beat after reset is never near.
 
-A reset loses the beats in flight and returns every register and setting to its reset value. The engine then
-is unsynchronized (see "Pilots and frames"). The datapath registers are not reset and carry no state that
-reaches the outputs after the first L accepted beats.
+The phase estimate of beat m uses the symbols of beat m+1 exactly when beat m+1 is near, does not switch the
+estimator settings (see "Settings") and carries no restart (see "Restart"). Otherwise beat m is finished from its own symbols alone. The output
+of the engine is therefore a function of the accepted symbols, their near tags, the register writes and the
+points at which settings were applied, and stalls do not change it.
 
 Pilots and frames
 -----------------
 
 Upstream frame synchronization marks the first symbol of each pilot frame with a frame-start bit. That symbol
-is pilot 0 of the frame. Pilots then follow every P symbols of the same polarization (P = 32 or 64, register
+is pilot 0 of the frame. Pilots then follow every P symbols of the same polarization (P = 32 or 64, set by
 ``MODE.PILOT_SPACING``), and pilot j of a frame is expected to carry entry j mod 64 of the pilot table. A
 table entry holds a 2-bit X value and a 2-bit Y value, and value v stands for the QPSK symbol at angle
 45 + 90 v degrees.
 
-Only the lowest-lane frame-start bit of a beat is acted on. Every frame start restarts the pilot count at its
-lane, whether or not it agrees with the running count, so a frame start that disagrees resynchronizes the
-count. Pilots of the old count that lie at lower lanes of the same beat still stand, and those at the
-frame-start lane or above are dropped. A beat can therefore hold up to ceil(LANES/32) + 1 pilots (3 with 48
-lanes, for example at lanes 0, 8 and 40 with P = 32), and every one of them is used.
-
-From reset until the first frame start the engine is *unsynchronized*. It then estimates phase but knows no
+From reset until the first frame start the engine is *unsynchronized*. It estimates phase but knows no
 pilots, so ``pilot_mask`` is zero and no pilot is judged. It is synchronized from the first frame start on,
 including the pilots of that beat.
+
+Only the lowest-lane frame-start bit of a beat is acted on. A frame start restarts the pilot count at its
+lane whether or not it agrees with the running count, so a frame start that disagrees resynchronizes the
+count. Pilots of the old count at lower lanes of the same beat still stand, and those at the frame-start lane
+or above are dropped. A beat can therefore hold up to ceil(LANES/32) + 1 pilots, and all of them are used.
+With 48 lanes that is 3. For example, with P = 32 and the old count due at lanes 0 and 32, a frame start at
+lane 8 leaves pilots at lanes 0, 8 and 40, and the old pilot at lane 32 is dropped.
 
 Pilot judgement and slip correction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each polarization has a slip quadrant, 0 after reset, which rotates its output symbols by a multiple of a
-quarter turn. At every known pilot the engine compares both derotated pilots with their table values and
-decides in lane order, so a second pilot of a beat is judged with the first one's correction in force. The
-decision rule is given in the design document. Its outcomes at the ports are:
+quarter turn. At each known pilot the engine compares both derotated pilots with their table values. Pilots
+are decided in lane order, so a second pilot of a beat is judged with the first one's correction in force.
+The decision rule is given in the design document. Its outcomes at the ports are:
 
 * a common correction moves both quadrants from the pilot's lane on and sets ``slip`` for the beat,
 * a correction of one polarization alone, made when the same own rotation of that polarization is seen at two
@@ -168,21 +169,22 @@ decision rule is given in the design document. Its outcomes at the ports are:
 * a pilot whose own rotation differs from the common rotation taken, or is not 0 when none is taken, sets
   ``pilot_error_x`` or ``pilot_error_y``.
 
+Quadrants change only at pilots, at most once per polarization per pilot.
+
 A pilot cannot always tell a common slip from an offset of one polarization, because a noisy vector can lie
 near the edge between two quadrants. The rule favours the common slip, so an offset of one polarization now
 and then moves the other one for one pilot interval, within the limit that the design document sets. Noise
-alone also passes for a slip now and then, so ``SLIP_COUNT`` and ``PILOT_ERRORS`` advance slowly even on a
+alone also passes for a slip now and then, and ``SLIP_COUNT`` and ``PILOT_ERRORS`` advance slowly even on a
 clean link.
-
-Quadrants change only at pilots, at most once per polarization per pilot.
 
 Registers
 ---------
 
 The register port is a 32-bit APB4 slave. It answers every access with ``PREADY`` high in its access phase,
-except in reset. ``PADDR`` is a byte address and its two low bits are ignored. An access to an address that
-is not listed below answers ``PSLVERR`` and changes nothing. Writes honour ``PSTRB``: a byte lane whose strobe
-is low keeps its old value. Reserved bits read as zero and ignore writes. ``PPROT`` is ignored.
+except in reset. ``PADDR`` is a byte address and its two low bits are ignored. ``PPROT`` is ignored. Writes
+honour ``PSTRB``, and a byte lane whose strobe is low keeps its old value. An access to an address that is not
+listed below answers ``PSLVERR`` and changes nothing. A write to ``ID``, ``STATUS`` or a monitor register is
+ignored and answers OKAY. Reserved bits read as zero and ignore writes.
 
 Register map
 ~~~~~~~~~~~~
@@ -190,7 +192,7 @@ Register map
 =========== ================== ====== ====================================================================
 Offset      Name               Access Description
 =========== ================== ====== ====================================================================
-0x000       ``ID``             RO     block and revision, 0x4350_5210 in release 1.0
+0x000       ``ID``             RO     block and revision
 0x004       ``CTRL``           WO     actions, reads as zero
 0x008       ``STATUS``         RO     engine state
 0x010       ``MODE``           RW     symbol settings, shadowed
@@ -215,7 +217,7 @@ Offset      Name               Access Description
 ``BETA[j]`` sits at 0x100 + 4 (j - 1) and ``PILOT[i]`` at 0x200 + 4 i. In the layout build ``BETA`` has 12
 entries and 0x130 to 0x1BC are unmapped.
 
-``ID`` (read only):
+``ID``:
 
 ===== ========== =========================================================================
 Bits  Field      Description
@@ -225,10 +227,10 @@ Bits  Field      Description
 31:8  BLOCK      0x435052, "CPR" in ASCII
 ===== ========== =========================================================================
 
-Software should check ``BLOCK`` and ``MAJOR``. A change of ``MINOR`` keeps the register map and the
-behaviour at the ports, and a change of ``MAJOR`` may change either.
+Release 1.0 therefore reads 0x4350_5210. Software should check ``BLOCK`` and ``MAJOR``. A change of ``MINOR``
+keeps the register map and the behaviour at the ports, and a change of ``MAJOR`` may change either.
 
-``CTRL`` (write only, reads 0):
+``CTRL``:
 
 ===== ========== =========================================================================
 Bits  Field      Description
@@ -240,13 +242,15 @@ Bits  Field      Description
 31:4  reserved
 ===== ========== =========================================================================
 
-``STATUS`` (read only):
+The action bits act only when ``PSTRB[0]`` is high.
+
+``STATUS``:
 
 ===== =============== ======================================================================
 Bits  Field           Description
 ===== =============== ======================================================================
 0     SYNC            a frame start has been seen since reset and since the last restart beat
-1     APPLY_PENDING   an APPLY is in progress, from the write until every unit has switched
+1     APPLY_PENDING   an APPLY is in progress (see "Settings")
 2     APPLY_TAGGED    the pending APPLY has been tagged to a beat and can no longer be cancelled
 3     SIGNAL          the last beat through the frequency estimator was above the signal threshold
 4     RESTART_PENDING a RESTART has been written and no beat has been tagged with it yet
@@ -260,9 +264,9 @@ Bits  Field             Reset Description
 ===== ================= ===== ===============================================================
 0     MOD               0     0: QPSK, 1: 16QAM
 1     DIFF              0     1: differential decoding of the quadrant bits
+3:2   reserved
 4     PILOT_SPACING     0     0: a pilot every 32 symbols, 1: every 64
-31:5, reserved
-3:2
+31:5  reserved
 ===== ================= ===== ===============================================================
 
 ``EST`` (estimator settings):
@@ -270,11 +274,11 @@ Bits  Field             Reset Description
 ===== ========= ===== ======================================================================
 Bits  Field     Reset Description
 ===== ========= ===== ======================================================================
-4:0   LAG       0     Wiener filter lag D, 0 to 16 (0 to 11 in the layout build); larger values
-                      are taken as the maximum
+4:0   LAG       0     Wiener filter lag D, 0 to 16 (0 to 11 in the layout build), and larger
+                      values are taken as the maximum
+7:5   reserved
 11:8  U_SHIFT   8     right shift of the joint fourth-power term, 0 to 15
 31:12 reserved
-7:5
 ===== ========= ===== ======================================================================
 
 ``DELTA`` (estimator settings):
@@ -287,28 +291,19 @@ Bits  Field     Reset Description
 31:22 reserved
 ===== ========= ===== ======================================================================
 
-``BETA[j]`` (estimator settings): bits 19:0 hold round(2^20 β^j), an unsigned fraction, reset 0. Software
-computes β from linewidth and SNR with eq. (12) of Taylor, "Phase Estimation Methods for Optical Coherent
-Detection Using Digital Signal Processing" (J. Lightwave Technol., 2009), and clamps it to at most 255/256 so
-that the filter state never saturates.
-
 ``FREQ`` (estimator settings):
 
 ===== ========== ===== =====================================================================
 Bits  Field      Reset Description
 ===== ========== ===== =====================================================================
 0     LOOP       0     1: the frequency loop updates Δ, 0: Δ is held
+3:1   reserved
 6:4   GAIN       0     loop gain μ = 2^-(5 + GAIN)
+7     reserved
 8     KEEP_DELTA 0     0: the beat that switches the estimator settings loads Δ from
                        ``DELTA``, 1: Δ carries on from the loop
-31:9, reserved
-3:1,
-7
+31:9  reserved
 ===== ========== ===== =====================================================================
-
-``RING_INNER`` and ``RING_OUTER`` (symbol settings): bits 16:0 hold a threshold on the power of a
-frequency-derotated symbol, in the units of the design document, reset 5400 and 12600. They suit 16QAM levels
-of 15 and 45 input LSBs per axis.
 
 ``QAM`` (symbol settings):
 
@@ -316,19 +311,34 @@ of 15 and 45 input LSBs per axis.
 Bits  Field          Reset Description
 ===== ============== ===== ==================================================================
 2:0   OUTER_SHIFT    6     right shift of an outer-ring fourth power before the joint sum
+7:3   reserved
 14:8  SLICE          30    16QAM slicer threshold on the magnitude of a soft output component
 31:15 reserved
-7:3
 ===== ============== ===== ==================================================================
 
-``SIGNAL`` (estimator settings): bits 15:0 hold the signal threshold in units of 2^12 of the beat's
-differential sum, reset 16.
+The remaining settings have one field each, and the bits above it are reserved.
 
-``PILOT[i]`` (symbol settings): bits 1:0 hold the X value and bits 3:2 the Y value of table entry i, reset 0.
+=============== ===== ========== ===== ===============================================================
+Register        Bits  Field      Reset Description
+=============== ===== ========== ===== ===============================================================
+``RING_INNER``  16:0  RING_INNER 5400  inner-ring threshold on the power of a frequency-derotated
+                                       symbol, in the units of the design document
+``RING_OUTER``  16:0  RING_OUTER 12600 outer-ring threshold, in the same units
+``SIGNAL``      15:0  SIGNAL     16    signal threshold, in units of 2^12 of the beat's differential
+                                       sum
+``BETA[j]``     19:0  BETA       0     round(2^20 β^j), an unsigned fraction
+``PILOT[i]``    1:0   X          0     X value of pilot table entry i
+``PILOT[i]``    3:2   Y          0     Y value of pilot table entry i
+``MSPE_WINDOW`` 3:0   W          8     the window holds 2^W judged pilots
+=============== ===== ========== ===== ===============================================================
 
-``MSPE_WINDOW``: bits 3:0 hold W, reset 8. A window closes at the end of the first beat in which its count of
-judged pilots reaches 2^W. Writing it restarts the window in progress. It is not shadowed, so it can be
-written while an APPLY is pending.
+Software computes β from linewidth and SNR with eq. (12) of Taylor, "Phase Estimation Methods for Optical
+Coherent Detection Using Digital Signal Processing" (J. Lightwave Technol., 2009), and clamps it to at most
+255/256 so that the filter state does not saturate.
+
+A monitor window closes at the end of the first beat in which its count of judged pilots reaches 2^W. Writing
+``MSPE_WINDOW`` restarts the window in progress. It is not shadowed, so it can be written while an APPLY is
+pending.
 
 Monitors (read only, reset 0):
 
@@ -347,7 +357,7 @@ Register          Bits   Description
 The mean squared phase error in rad^2 is ``MSPE_NUM`` / ``MSPE_DEN`` to first order, because a corrected
 pilot vector v lies near 45 degrees and its angle error ε has tan ε = (vi - vr)/(vr + vi). Software does the
 division. The counters, the window sums and the window count are cleared by ``CTRL.CLEAR`` and by reset, and
-never by RESTART. A beat is counted as it leaves the unwrap unit, so a read made at least L cycles after the
+not by RESTART. A beat is counted as it leaves the unwrap unit, so a read made at least L cycles after the
 last accepted beat, with no stall in between, sees every beat.
 
 Settings
@@ -359,15 +369,19 @@ two groups:
 
 * symbol settings (``MODE``, ``PILOT``, ``RING_INNER``, ``RING_OUTER``, ``QAM``) switch exactly at the
   frame-start symbol, lane by lane,
-* estimator settings (``EST``, ``DELTA``, ``FREQ``, ``SIGNAL``, ``BETA``) switch at the first beat that starts at or after the
-  frame-start symbol, which is the frame-start beat itself when the frame starts in lane 0, and otherwise the
-  next accepted beat.
+* estimator settings (``EST``, ``DELTA``, ``FREQ``, ``SIGNAL``, ``BETA``) switch at the first beat that starts
+  at or after the frame-start symbol, which is the frame-start beat itself when the frame starts in lane 0,
+  and otherwise the next accepted beat.
 
 An APPLY written in cycle t is seen by beats accepted from cycle t + 1 on. While the engine is synchronized,
 the first such beat that carries a frame start is *tagged* with the switch. While it is unsynchronized, the
-first such beat is tagged whether or not it carries a frame start, and both groups switch at its lane 0. The
-beat before an estimator switch is finished without look-ahead, because its successor is filtered with other
-coefficients. When the U shift changes, the filter state is rescaled by the difference as the new set loads.
+first such beat is tagged whether or not it carries a frame start, and both groups switch at its lane 0.
+
+Take, for example, a synchronized engine with a frame start in lane 20 of the first beat after the APPLY. The
+symbol settings hold from lane 20 of that beat, and the estimator settings from lane 0 of the next accepted
+beat. That beat is the one that switches the estimator settings, so the frame-start beat is finished without
+look-ahead, because its successor is filtered with other coefficients. When the U shift changes, the filter state is
+rescaled as the new set loads (see the design document, section "Wiener filter").
 
 ``STATUS.APPLY_PENDING`` is set by the APPLY write and clears once the beat that switches the estimator
 settings has passed the last unit that loads them. ``STATUS.APPLY_TAGGED`` is set when the first beat is
@@ -377,9 +391,8 @@ Restart
 ~~~~~~~
 
 ``CTRL.RESTART`` restarts the estimator without touching the registers, the settings in use or the stream. A
-RESTART written in cycle t tags the first beat accepted from cycle t + 1 on, and ``STATUS.RESTART_PENDING``
-is high from the write until that beat is tagged. Each unit clears its own estimator state as the tagged beat
-reaches it, so the tagged beat is the first one processed from the cleared state:
+RESTART written in cycle t tags the first beat accepted from cycle t + 1 on. Each unit clears its own estimator
+state as the tagged beat reaches it, so the tagged beat is the first one processed from the cleared state:
 
 * the engine is unsynchronized from that beat on, until the next frame start (which may lie in the same
   beat), and pilots of the old count are dropped,
@@ -414,14 +427,21 @@ write to ``CTRL`` with RESTART and APPLY or CANCEL       each acts as if written
                                                          CLEAR act even when a refused CANCEL answers
                                                          ``PSLVERR``
 CLEAR in the same cycle as a counted beat                the counters and window read 0 afterwards
-write to ``ID``, ``STATUS`` or a monitor register        ignored, OKAY
 write to ``MSPE_WINDOW`` in the cycle a beat is counted  the beat counts in the old window with the old W
 write to ``MSPE_WINDOW`` with every strobe low           the window in progress still restarts
-access to an unlisted address                            ``PSLVERR``, nothing changes
 APPLY, and no frame start ever follows                   stays pending, CANCEL withdraws it
-two frame-start bits in one beat                         only the lowest lane acts
 ======================================================== ==================================================
 
-The ``CTRL`` action bits act only when ``PSTRB[0]`` is high. A reset (``rst_ni``) returns everything to its
-reset value, including the registers. RESTART is the only other way to clear state, and it clears only the
-estimator state listed under "Restart".
+Reset
+-----
+
+``rst_ni`` resets every control register asynchronously, and its release is synchronized inside the engine
+with two flip-flops. While the engine is in reset ``in_ready_o``, ``out_valid_o`` and ``PREADY`` are low, and
+no transfer is accepted. ``in_ready_o`` and ``PREADY`` go high after the third rising edge of ``clk_i`` that
+follows the rise of ``rst_ni``, and a beat or an APB access presented in that first cycle is accepted. An APB
+access that is under way while the engine is in reset is held by the low ``PREADY`` and completes in that
+first cycle.
+
+A reset loses the beats in flight and returns every register and setting to its reset value. The engine is
+then unsynchronized (see "Pilots and frames"). The datapath registers are not reset, and they carry no state
+that reaches the outputs after the first L accepted beats.
