@@ -131,9 +131,9 @@ previous accepted beat, whether the engine was stalled in them or not. A cycle w
 it. The first beat after reset is never near.
 
 The phase estimate of beat m uses the symbols of beat m+1 exactly when beat m+1 is near, does not switch the
-estimator settings (see "Settings") and carries no restart (see "Restart"). Otherwise beat m is finished from its own symbols alone. The output
-of the engine is therefore a function of the accepted symbols, their near tags, the register writes and the
-points at which settings were applied, and stalls do not change it.
+estimator settings (see "Settings") and carries no restart (see "Restart"). Otherwise beat m is finished from
+its own symbols alone. The output of the engine is therefore a function of the accepted symbols, their near
+tags, the register writes and the points at which settings were applied, and stalls do not change it.
 
 Pilots and frames
 -----------------
@@ -380,8 +380,8 @@ first such beat is tagged whether or not it carries a frame start, and both grou
 Take, for example, a synchronized engine with a frame start in lane 20 of the first beat after the APPLY. The
 symbol settings hold from lane 20 of that beat, and the estimator settings from lane 0 of the next accepted
 beat. That beat is the one that switches the estimator settings, so the frame-start beat is finished without
-look-ahead, because its successor is filtered with other coefficients. When the U shift changes, the filter state is
-rescaled as the new set loads (see the design document, section "Wiener filter").
+look-ahead, because its successor is filtered with other coefficients. When the U shift changes, the filter
+state is rescaled as the new set loads (see the design document, section "Wiener filter").
 
 ``STATUS.APPLY_PENDING`` is set by the APPLY write and clears once the beat that switches the estimator
 settings has passed the last unit that loads them. ``STATUS.APPLY_TAGGED`` is set when the first beat is
@@ -391,8 +391,9 @@ Restart
 ~~~~~~~
 
 ``CTRL.RESTART`` restarts the estimator without touching the registers, the settings in use or the stream. A
-RESTART written in cycle t tags the first beat accepted from cycle t + 1 on. Each unit clears its own estimator
-state as the tagged beat reaches it, so the tagged beat is the first one processed from the cleared state:
+RESTART written in cycle t tags the first beat accepted from cycle t + 1 on. Each unit clears its own
+estimator state as the tagged beat reaches it, so the tagged beat is the first one processed from the cleared
+state:
 
 * the engine is unsynchronized from that beat on, until the next frame start (which may lie in the same
   beat), and pilots of the old count are dropped,
