@@ -6,7 +6,7 @@ receiver. Each cycle it takes a beat of 48 X and 48 Y symbols, removes the frequ
 laser phase once for both polarizations with the finite-lag Wiener filter of Taylor, "Phase Estimation Methods
 for Optical Coherent Detection Using Digital Signal Processing" (J. Lightwave Technol., 2009), resolves the
 fourfold ambiguity and any cycle slip at pilots, and hands the derotated symbols and their decisions to the
-demapper a fixed 38 cycles later. We cite the paper below by section and equation.
+demapper at a fixed latency. We cite the paper below by section and equation.
 
 ::
 
@@ -72,9 +72,9 @@ Frequency derotation
 ~~~~~~~~~~~~~~~~~~~~
 
 The accumulator Φ is 24 bits of a turn, 0 after reset. Δ is the 22-bit signed setting, sign-extended to 24
-bits. Beat m uses the Δ in force for it and the Φ reached before it, lane k gets the phase p = (Φ + k Δ) mod
-2^24, and after the beat Φ advances by LANES Δ mod 2^24. A change of Δ does not restart Φ. With index i = (rnd(p, 14)) mod 1024 and (c, s) from
-the table, each input symbol x = (xr, xi) becomes
+bits. Beat m uses the Δ in force for it and the Φ reached before it. Lane k gets the phase
+p = (Φ + k Δ) mod 2^24, and after the beat Φ advances by LANES Δ mod 2^24. A change of Δ does not restart Φ.
+With the index i = rnd(p, 14) mod 1024 and (c, s) from the table, each input symbol x = (xr, xi) becomes
 
 ::
 
@@ -145,8 +145,8 @@ filtered alike. For beat m with N = LANES lanes (48 in the full build, 12 in the
 4. Broadcast and loop: F[k] = sat(mulr(f, b[k + 1]) + P[k], 27) for every k, where f is the state. Then f
    takes F[N - 1]. The state is 0 after reset.
 
-5. Look-ahead is used when beat m + 1 is near and does not carry an estimator switch. Its head scan H' and its
-   F values F'[0 .. D_MAX - 1] are then taken, and for every lane k
+5. Look-ahead is used when beat m + 1 is near and carries neither an estimator switch nor a restart. Its
+   head scan H' and its F values F'[0 .. D_MAX - 1] are then taken, and for every lane k
 
    ::
 
@@ -166,8 +166,8 @@ filtered alike. For beat m with N = LANES lanes (48 in the full build, 12 in the
 
 6. Output: the estimate is sat(rnd(S[k], 9), 20) for each component.
 
-D is the ``EST.LAG`` setting, limited to D_MAX. Only F saturates. Every other value fits its register for any
-coefficient table, because a scan spans at most N lanes. The output saturation never acts with these widths.
+D is the lag set by ``EST.LAG``. Only F saturates. Every other value fits its register for any coefficient
+table, because a scan spans at most N lanes. The output saturation never acts with these widths.
 When an estimator switch changes the U shift from s_old to s_new, the state becomes f' = rnd(f, s_new - s_old)
 for a larger shift and sat(f * 2^(s_old - s_new), 27) for a smaller one, before the switching beat is
 filtered. Here f is the state as the previous beat left it, already saturated. A beat that carries a restart
@@ -234,9 +234,10 @@ With i = rnd(θ, 4) mod 1024 and (c, s) from the table, each derotated symbol x'
    yr = sat(rnd(a c + b s, 12), 8)
    yi = sat(rnd(b c - a s, 12), 8)
 
-where the saturation is symmetric, to -127 and +127. The soft output is y rotated by its polarization's slip
-quadrant q, that is y (-j)^q: q = 0 gives (yr, yi), 1 gives (yi, -yr), 2 gives (-yr, -yi) and 3 gives (-yi, yr).
-The hard decision holds the sign bits of the soft output.
+where the saturation is symmetric, to -127 and +127. The soft output is y rotated by the slip quadrant q of
+its polarization, which is y (-j)^q. So q = 0 gives (yr, yi), 1 gives (yi, -yr), 2 gives (-yr, -yi) and 3
+gives (-yi, yr). The hard decision is sliced from the soft output as the interface document gives it (section
+"Beats").
 
 Pilot judgement
 ~~~~~~~~~~~~~~~
@@ -246,8 +247,8 @@ and 3 when vr >= 0 and vi < 0. Rotations are done by swapping and negating, neve
 number, because the two differ on the axes.
 
 At a known pilot in lane k the engine forms y_X and y_Y of that lane as above, and removes the table values:
-a0 = y_X (-j)^(p_X) and b0 = y_Y (-j)^(p_Y). With the current quadrants q_X and q_Y and the pending differences
-d_X and d_Y,
+a0 = y_X (-j)^(p_X) and b0 = y_Y (-j)^(p_Y). With the current quadrants q_X and q_Y and the pending
+differences d_X and d_Y,
 
 ::
 
@@ -277,7 +278,8 @@ margin.
 
 If not common, the polarizations disagree (for example one of them alone is rotated) and no common rotation is
 taken. A polarization whose own rotation is not 0 sets its pilot error flag. If it also equals its pending
-difference (cX or cY), that quadrant alone becomes (q + rP) mod 4 from lane k on and the slip flag is set.
+difference (cX or cY), that quadrant alone becomes (q_X + rX) mod 4, or (q_Y + rY) mod 4 for Y, from lane k on
+and the slip flag is set.
 
 After the corrections of the pilot, each pending difference becomes the own rotation under the new quadrant,
 d_X = quadrant(a0 (-j)^(q_X')) and likewise d_Y. This is rX for a polarization that was not moved, 0 for one
@@ -290,14 +292,16 @@ that noise left in one polarization cannot split a common slip.
 
 Pilots of one beat are judged in lane order, each with the quadrants and pending differences left by the one
 before, so a beat can hold several corrections. Quadrants and pending differences are 0 after reset. A restart
-beat is judged from that cleared state. A beat without signal and the beats before the first frame start
-judge no pilot and leave both unchanged. The pilot components lie within plus or minus 127, so every term is an
-exact integer (D <= 508, 16 D^2 < 2^22, P < 2^16).
+beat is judged from that cleared state. A beat without signal and the beats before the first frame start judge
+no pilot and leave both unchanged, so a loss of signal does not count false slips. The pilot components lie
+within plus or minus 127, so every term is an exact integer (D <= 508, 16 D^2 < 2^22, P < 2^16).
 
 Noise alone passes for a slip now and then. Without any offset at Q = 9 dB a quadrant moves at about one
-judged pilot in 10^4 to 10^5, so the slip counter of a clean link is not expected to stay at zero. The judgement
-must meet these limits at Q = 9 dB, pilot spacing 32 and lag 16, each over at least 10,000 events. Q is the per-component amplitude of the pilot values y_X and y_Y over the standard deviation of their
-noise, 10^(9/20) = 2.818, with the amplitude of the target cases (45 in both).
+judged pilot in 10^4 to 10^5, and the slip counter of a clean link is not expected to stay at zero.
+
+The judgement must meet the limits below at Q = 9 dB, pilot spacing 32 and lag 16, each measured over at
+least 10,000 events. Here Q is the per-component amplitude of the pilot values y_X and y_Y over the standard
+deviation of their noise, 10^(9/20) = 2.818, with the pilot amplitude of the target cases (45 in both).
 
 ======================================================== ===================================
 Event and measure                                        Limit
@@ -313,34 +317,36 @@ the same offset, corrected by the fourth pilot           at least 99.9 % of even
 16QAM modulation removal
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-In 16QAM mode the power of each derotated symbol, p = a^2 + b^2, sorts it into a ring. Symbols with p below
-``RING_INNER`` are inner, those at or above ``RING_OUTER`` are outer, and the rest are middle. A symbol that meets both tests (possible only when ``RING_INNER`` is above
-``RING_OUTER``) counts as outer. Inner and
-outer symbols lie on the diagonals, so their fourth power carries the phase as in QPSK. The fourth power v of
-each symbol is computed as for QPSK and then replaced by rnd(v, ``OUTER_SHIFT``) for an outer symbol and by 0
-for a middle one, before the joint sum and the U shift. Pilots are sent at the outer-corner amplitude, so they
-count as outer symbols.
+In 16QAM mode the power of each frequency-derotated symbol, p = a^2 + b^2, sorts it into a ring. Symbols
+with p below ``RING_INNER`` are inner, those at or above ``RING_OUTER`` are outer, and the rest are middle. A
+symbol that meets both tests (possible only when ``RING_INNER`` is above ``RING_OUTER``) counts as outer.
+Inner and outer symbols lie on the diagonals, so their fourth power carries the phase as in QPSK. The fourth
+power v of each symbol is computed as for QPSK and then replaced by rnd(v, ``OUTER_SHIFT``) for an outer
+symbol and by 0 for a middle one, before the joint sum and the U shift. Pilots are sent at the outer-corner
+amplitude, so they count as outer symbols.
+
+As an example, take 16QAM levels of 15 and 45 input LSBs per axis, which are 30 and 90 in the half-LSB units
+of a, b. The three rings then have the powers 1,800, 9,000 and 16,200, and the reset thresholds of 5,400 and
+12,600 sit halfway between them.
 
 The modulation is a symbol setting and switches at the frame-start lane f. The U shift is an estimator
 setting and switches only at the next beat. Lanes f to N - 1 of the switching beat therefore use the larger
 of the old and the new U shift, so that terms of the new modulation never enter the filter at a scale that
 is too large. This holds for every symbol switch at a lane above 0, whatever the modulations.
 
-16QAM slicing and differential decoding
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-In 16QAM mode hard bit 2 is 1 when ``|soft re| > SLICE`` and hard bit 3 when ``|soft im| > SLICE``. Bits 1
-and 0 are the signs as for QPSK.
+Differential decoding
+~~~~~~~~~~~~~~~~~~~~~
 
 Differential decoding is the differential logical detection of Section VII, which turns a cycle slip into a
 single symbol error at the price of doubling the bit error rate. The quadrant number of a symbol is {bit 1,
-bit 0 xor bit 1} of its hard decision, so the sign pairs (re, im)
-= (+, +), (-, +), (-, -) and (+, -) give 0, 1, 2 and 3. With differential decoding, bits 1 and 0 of lane k
-are replaced by the Gray bits of the difference (q(n) - q(n - 1)) mod 4, where q(n - 1) is the quadrant of
-the previous symbol of the same polarization in accepted order, whatever its lane, beat or pilot, and the Gray
-bits of a quadrant d are bit 0 = d[1] xor d[0] and bit 1 = d[1]. The previous quadrant is tracked in both
-modes and is 0 after reset. The transmitter precodes every data symbol against the symbol sent before it,
-pilots included, so the decoded pilot lanes carry no data.
+bit 0 xor bit 1} of its hard decision, so the sign pairs (re, im) = (+, +), (-, +), (-, -) and (+, -) give 0,
+1, 2 and 3. With differential decoding, bits 1 and 0 of lane k are replaced by the Gray bits of the difference
+(q(n) - q(n - 1)) mod 4, where q(n - 1) is the quadrant of the previous symbol of the same polarization in
+accepted order, whatever its lane, beat or pilot, and the Gray bits of a quadrant d are bit 0 = d[1] xor d[0]
+and bit 1 = d[1]. The previous quadrant is tracked in both modes and is 0 after reset. The transmitter
+precodes each data symbol against the symbol sent before it, pilots included, so the decoded pilot lanes carry
+no data. For example, a symbol in quadrant 3 after one in quadrant 1 gives the difference 2, and bits 1 and 0
+become 1 and 1.
 
 Frequency loop
 ~~~~~~~~~~~~~~
@@ -352,36 +358,40 @@ The loop measures the residual offset on the joint terms. For beat m the differe
    E = sum_{k=0..N-1} U(Nm + k) conj(U(Nm + k - 1))
 
 computed exactly, where the term before lane 0 is lane N - 1 of the previous accepted beat (0 after reset).
-The beat carries signal when ``|Er| + |Ei| >= SIGNAL * 2^12``. The arg of E, by the CORDIC of "Root and cycle
-count", uses a normalized input: with ``M = max(|Er|, |Ei|)`` and s the number of bits of M above 19 (0 when M
-< 2^19), the CORDIC starts from (Er >> s, Ei >> s) and its 16-bit angle z, read as a signed number e in units
-of 2^-16 turn, is the measurement. It is four times the residual offset per symbol, because the terms are
-fourth powers.
+The beat carries signal when ``|Er| + |Ei| >= SIGNAL * 2^12``. The arg of E is found by the CORDIC of "Root
+and cycle count" from a normalized input. With ``M = max(|Er|, |Ei|)`` and s the number of bits of M above 19
+(0 when M < 2^19), the CORDIC starts from (Er >> s, Ei >> s). Its 16-bit angle z, read as a signed number e in
+units of 2^-16 turn, is the measurement. It is four times the residual offset per symbol, because the terms
+are fourth powers.
 
-The update of beat m is first used by beat m + K + 1. The update u is 0 when the loop is off or the beat has no signal, and otherwise e * 2 for GAIN =
-0, e for GAIN = 1 and rnd(e, GAIN - 1) for larger gains. This is μ e / 4 in units of 2^-24 turn with μ =
-2^-(5 + GAIN). The loop and the threshold of beat m are those in force for beat m.
+The update u of beat m is 0 when the loop is off or the beat has no signal, and otherwise e * 2 for GAIN = 0,
+e for GAIN = 1 and rnd(e, GAIN - 1) for larger gains. This is μ e / 4 in units of 2^-24 turn with
+μ = 2^-(5 + GAIN). The loop and the threshold of beat m are those in force for beat m.
 
-Each update is applied exactly K = 18 accepted beats later, so that the beat at which it lands never depends
-on gaps or stalls: Δ(m + K + 1) = Δ(m + K) + u(m), where Δ(n) is the offset used for beat n and the addition
-wraps modulo 2^22. The wrap holds Δ in [-1/8, 1/8) turn per symbol, a quarter turn wide. The fourth power
-cannot see a quarter-turn step, so a pull towards f - Rs/4 near the edge of the range lands back inside it,
-and the next pilot corrects the quadrant that is left. A beat that switches the estimator settings with
-``KEEP_DELTA`` = 0 uses ``DELTA`` instead of Δ(n - 1) + u(n - K - 1), and the updates still queued then go
-on being applied to the loaded value. After reset Δ is ``DELTA``'s reset value and no update is queued.
+Each update is applied K = 18 accepted beats later and first used by beat m + K + 1, so the beat at which it
+lands does not depend on gaps or stalls. With Δ(n) the offset used for beat n,
 
-A beat without signal also has its pilots left unjudged, so a loss of signal neither walks Δ away nor counts
-false slips. The loop is stable for μ up to about 2^-4 with this delay, so 2^-5 is the largest gain offered.
-A residual offset of f turns per symbol is pulled in when ``|f| < 1/8``, less the noise margin of the
-measurement, and within about 40/μ beats.
+::
+
+   Δ(m + K + 1) = Δ(m + K) + u(m)
+
+where the addition wraps modulo 2^22. The wrap holds Δ in [-1/8, 1/8) turn per symbol, a quarter turn wide.
+The fourth power cannot see a quarter-turn step, so a pull towards f - Rs/4 near the edge of the range lands
+back inside it, and the next pilot corrects the quadrant that is left. A beat that switches the estimator
+settings with ``KEEP_DELTA`` = 0 uses ``DELTA`` instead of Δ(n - 1) + u(n - K - 1), and the updates still
+queued then go on being applied to the loaded value. After reset Δ is ``DELTA``'s reset value and no update is
+queued.
+
+A beat without signal adds a zero update, so a loss of signal does not walk Δ away. The loop is stable for μ
+up to about 2^-4 with this delay, so 2^-5 is the largest gain offered. A residual offset of f turns per symbol
+is pulled in when ``|f| < 1/8``, less the noise margin of the measurement, and within about 40/μ beats.
 
 Residual pilot error
 ~~~~~~~~~~~~~~~~~~~~
 
-At every judged pilot each polarization's vector is taken after the corrections made at that pilot, that is
-a' = a (-j)^r for a common rotation r, a' = a (-j)^(rX) for a correction of X alone, and a' = a otherwise
-(likewise b' for Y). The beat's residual sums are N = sum of (a'i - a'r)^2 + (b'i - b'r)^2 and D = sum of
-(a'r + a'i)^2 + (b'r + b'i)^2 over its judged pilots, together with its counts of judged pilots, of pilots
-with a correction and of polarization pilot errors. The monitors add them up as described in the interface
-document.
-
+At each judged pilot we take the vector of each polarization after the corrections made at that pilot. This
+is a' = a (-j)^r after a common rotation r, a' = a (-j)^(rX) after a correction of X alone, and a' = a
+otherwise, and likewise b' for Y. Over its judged pilots the beat forms two residual sums, the error sum of
+(a'i - a'r)^2 + (b'i - b'r)^2 and the power sum of (a'r + a'i)^2 + (b'r + b'i)^2. It also counts its judged
+pilots, its pilots with a correction and its polarization pilot errors. The monitors add these up as the
+interface document describes (section "Registers").
