@@ -81,7 +81,7 @@ With the index i = rnd(p, 14) mod 1024 and (c, s) from the table, each input sym
    x'r = rnd(xr c + xi s, 10)
    x'i = rnd(xi c - xr s, 10)
 
-a 10-bit signed symbol in units of half an input LSB. Each component stays within plus or minus 362, so no
+a 10-bit signed symbol in units of half an input LSB. Each component stays within plus or minus 362. No
 saturation is needed here, and modulation removal relies on that bound.
 
 Modulation removal (QPSK)
@@ -122,8 +122,8 @@ zero-lag filter.
 
 The look-ahead recasting of Section V appears in how F is computed. Within a beat a prefix scan gives P(k) =
 sum_{i=0..k} β^i U(48m + k - i) in stages whose weights are β^(2^s), which is the power-of-2 decomposition
-of that section. Only lane 47 has feedback, and it reaches back exactly one beat: F(48m + 47) = β^48 F(48m -
-1) + P(47). Every other lane is computed from the previous beat's lane 47 by incremental block processing,
+of that section. Only lane 47 has feedback, and it reaches back one beat: F(48m + 47) = β^48 F(48m -
+1) + P(47). The other lanes are computed from the previous beat's lane 47 by incremental block processing,
 F(48m + k) = β^(k+1) F(48m - 1) + P(k). B is a suffix scan over the beat, L(k), plus the head of the next
 beat: B(48m + k) = L(k) + β^(48-k) H'(0), where H'(i) is the backward sum over lanes i to D_MAX of beat m + 1.
 
@@ -166,16 +166,16 @@ filtered alike. For beat m with N = LANES lanes (48 in the full build, 12 in the
 
 6. Output: the estimate is sat(rnd(S[k], 9), 20) for each component.
 
-D is the lag set by ``EST.LAG``. Only F saturates. Every other value fits its register for any coefficient
-table, because a scan spans at most N lanes. The output saturation never acts with these widths.
-When an estimator switch changes the U shift from s_old to s_new, the state becomes f' = rnd(f, s_new - s_old)
-for a larger shift and sat(f * 2^(s_old - s_new), 27) for a smaller one, before the switching beat is
-filtered. Here f is the state as the previous beat left it, already saturated. A beat that carries a restart
-starts from 0, also when it switches.
+D is the lag set by ``EST.LAG``. Only F saturates. All other values fit their registers for any coefficient
+table, because a scan spans at most N lanes. The output saturation does not act with these widths. When an
+estimator switch changes the U shift from s_old to s_new, the state becomes f' = rnd(f, s_new - s_old) for a
+larger shift and sat(f * 2^(s_old - s_new), 27) for a smaller one, before the switching beat is filtered. Here
+f is the state as the previous beat left it, already saturated. A beat that carries a restart starts from 0,
+also when it switches.
 
 The filter carries six guard bits below the U LSB and 20-bit coefficients, so that it stays within one output
 LSB of the serial direct form with the exact pole (``make test-model``). On a steady input the rounding errors
-do not average out, because every beat repeats the same products, and the beat loop multiplies their sum by
+do not average out, because each beat repeats the same products, and the beat loop multiplies their sum by
 up to 1 / (1 - β^48), about 6 at β = 255/256. This holds for the coefficients' own rounding too, and that
 error grows with the amplitude of U, so at the largest pole and a full-scale U an 18-bit table alone would
 exceed the limit.
@@ -215,8 +215,8 @@ forms both outcomes of the second iteration directly from the stage's input as m
 each shift of a sum as floor((a + b) / 2^k) = (a >> k) + (b >> k) + c, where c is the carry out of the low k
 bits of a + b. One adder finds the sign of the middle Y in parallel, and that sign only selects. The last
 stage likewise forms z + A[11] and z - A[11], with the rounding constant where the angle is rounded, selects
-by the sign of the last Y, and gives 0 for a flagged zero vector. The result is exactly the one defined above.
-X and Y never need more than 22 bits, because the gain of about 1.65 keeps the vector below
+by the sign of the last Y, and gives 0 for a flagged zero vector. The result equals the one defined above.
+X and Y need at most 22 bits, because the gain of about 1.65 keeps the vector below
 1.65 * 2^19.5 < 2^21.
 
 The cycle count of Section IV, eq. (18), counts crossings of the negative real axis. With d = φ(n) - φ(n-1),
@@ -263,17 +263,17 @@ differences d_X and d_Y,
 The judgement chooses between the best common rotation and the best pair of own rotations. For a vector in its
 own quadrant, ``|vr| + |vi|`` is its projection on that quadrant's diagonal times the square root of 2. The
 first four terms of D therefore score the pair (rX, rY), the last two score the common rotation rS, and D is
-by how much the pair wins. D is never negative. It is 0 when rX = rY, and also when a component lies exactly
+by how much the pair wins. D cannot be negative. It is 0 when rX = rY, and also when a component lies exactly
 on an axis, and it is near 0 for a common slip. One polarization a quarter turn off gives D near 2A and a half
 turn near 4A, where A is the pilot's component amplitude, whereas P is near 4A^2 (4.5A^2 at Q = 9 dB). With g
 = 16 the pair must therefore win by about A/2, a quarter of the pilot amplitude in projection. A pair of two
 different nonzero own rotations needs about 1.4A (g = 2), because a single-polarization offset leaves the
 other polarization at 0, so such a pair is nearly always a common slip with one noisy pilot component.
 
-If common, the rotation rS is taken for both polarizations. When rS is not 0, both quadrants become
-(q + rS) mod 4 from lane k on and the beat's slip flag is set. A polarization whose own rotation differs from
-rS sets its pilot error flag. D is the sum of what each polarization loses against its own rotation by taking
-rS, so a common rotation never moves a polarization whose own vector disagrees with it by more than the
+If common, the rotation rS is taken for both polarizations. When rS is not 0, both quadrants become (q + rS)
+mod 4 from lane k on and the beat's slip flag is set. A polarization whose own rotation differs from rS sets
+its pilot error flag. D is the sum of what each polarization loses against its own rotation by taking rS. A
+common rotation therefore does not move a polarization whose own vector disagrees with it by more than the
 margin.
 
 If not common, the polarizations disagree (for example one of them alone is rotated) and no common rotation is
@@ -294,7 +294,7 @@ Pilots of one beat are judged in lane order, each with the quadrants and pending
 before, so a beat can hold several corrections. Quadrants and pending differences are 0 after reset. A restart
 beat is judged from that cleared state. A beat without signal and the beats before the first frame start judge
 no pilot and leave both unchanged, so a loss of signal does not count false slips. The pilot components lie
-within plus or minus 127, so every term is an exact integer (D <= 508, 16 D^2 < 2^22, P < 2^16).
+within plus or minus 127, and all terms are exact integers (D <= 508, 16 D^2 < 2^22, P < 2^16).
 
 Noise alone passes for a slip now and then. Without any offset at Q = 9 dB a quadrant moves at about one
 judged pilot in 10^4 to 10^5, and the slip counter of a clean link is not expected to stay at zero.
@@ -303,16 +303,19 @@ The judgement must meet the limits below at Q = 9 dB, pilot spacing 32 and lag 1
 least 10,000 events. Here Q is the per-component amplitude of the pilot values y_X and y_Y over the standard
 deviation of their noise, 10^(9/20) = 2.818, with the pilot amplitude of the target cases (45 in both).
 
-======================================================== ===================================
-Event and measure                                        Limit
-======================================================== ===================================
-common slip of 1, 2 or 3 quarter turns, both quadrants   at least 99.9 % of slips
-corrected at the first pilot after it
-one polarization offset by 1, 2 or 3 quarter turns, the  at most 2 % of events
-other quadrant moved at any of the next four pilots
-the same offset, corrected by the second pilot after it  at least 95 % of events
-the same offset, corrected by the fourth pilot           at least 99.9 % of events
-======================================================== ===================================
++----------------------------------------------------------+-----------------------------+
+| Event and measure                                        | Limit                       |
++==========================================================+=============================+
+| common slip of 1, 2 or 3 quarter turns, both quadrants   | at least 99.9 % of slips    |
+| corrected at the first pilot after it                    |                             |
++----------------------------------------------------------+-----------------------------+
+| one polarization offset by 1, 2 or 3 quarter turns, the  | at most 2 % of events       |
+| other quadrant moved at any of the next four pilots      |                             |
++----------------------------------------------------------+-----------------------------+
+| the same offset, corrected by the second pilot after it  | at least 95 % of events     |
++----------------------------------------------------------+-----------------------------+
+| the same offset, corrected by the fourth pilot           | at least 99.9 % of events   |
++----------------------------------------------------------+-----------------------------+
 
 16QAM modulation removal
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -331,7 +334,7 @@ of a, b. The three rings then have the powers 1,800, 9,000 and 16,200, and the r
 
 The modulation is a symbol setting and switches at the frame-start lane f. The U shift is an estimator
 setting and switches only at the next beat. Lanes f to N - 1 of the switching beat therefore use the larger
-of the old and the new U shift, so that terms of the new modulation never enter the filter at a scale that
+of the old and the new U shift, so that terms of the new modulation do not enter the filter at a scale that
 is too large. This holds for every symbol switch at a lane above 0, whatever the modulations.
 
 Differential decoding
@@ -383,8 +386,9 @@ queued then go on being applied to the loaded value. After reset Δ is ``DELTA``
 queued.
 
 A beat without signal adds a zero update, so a loss of signal does not walk Δ away. The loop is stable for μ
-up to about 2^-4 with this delay, so 2^-5 is the largest gain offered. A residual offset of f turns per symbol
-is pulled in when ``|f| < 1/8``, less the noise margin of the measurement, and within about 40/μ beats.
+up to about 2^-4 with this delay, and 2^-5 is therefore the largest gain offered. A residual offset of f turns
+per symbol is pulled in when ``|f| < 1/8``, less the noise margin of the measurement, and within about 40/μ
+beats.
 
 Residual pilot error
 ~~~~~~~~~~~~~~~~~~~~
