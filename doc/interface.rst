@@ -1,7 +1,7 @@
 Alterf-CPR interface
 ====================
 
-The engine sits between the adaptive equalizer and the soft demapper. In every cycle the equalizer can hand
+The engine sits between the adaptive equalizer and the soft demapper. In each cycle the equalizer can hand
 it one beat of 48 X and 48 Y symbols, and a fixed number of cycles later the engine hands the same symbols to
 the demapper, derotated and sliced, with a slip flag and two pilot error flags for the beat. Software sets the
 engine up and reads its monitors over a 32-bit APB4 port. What follows is what a testbench sees at these
@@ -128,7 +128,7 @@ The phase estimate of a beat looks a few symbols into the next beat when it can.
 the idle input cycles before each accepted beat, which are the cycles with ``in_valid_i`` low since the
 previous accepted beat, whether the engine was stalled in them or not. A cycle with ``in_valid_i`` high and
 ``in_ready_o`` low is not idle. A beat is *near* when there were at most ``GAP_SLACK`` (2) idle cycles before
-it. The first beat after reset is never near.
+it. The first beat after reset is not near.
 
 The phase estimate of beat m uses the symbols of beat m+1 exactly when beat m+1 is near, does not switch the
 estimator settings (see "Settings") and carries no restart (see "Restart"). Otherwise beat m is finished from
@@ -358,7 +358,7 @@ The mean squared phase error in rad^2 is ``MSPE_NUM`` / ``MSPE_DEN`` to first or
 pilot vector v lies near 45 degrees and its angle error ε has tan ε = (vi - vr)/(vr + vi). Software does the
 division. The counters, the window sums and the window count are cleared by ``CTRL.CLEAR`` and by reset, and
 not by RESTART. A beat is counted as it leaves the unwrap unit, so a read made at least L cycles after the
-last accepted beat, with no stall in between, sees every beat.
+last accepted beat, with no stall in between, sees all beats.
 
 Settings
 --------
