@@ -124,7 +124,7 @@ a stopped cycle a stall. Gaps and stalls lose, duplicate or reorder nothing.
 Gaps and the near tag
 ~~~~~~~~~~~~~~~~~~~~~
 
-The phase estimate of a beat looks a few symbols into the next beat when it can. For this the engine counts
+The phase estimate of a beat looks up to D symbols into the next beat when it can. For this the engine counts
 the idle input cycles before each accepted beat, which are the cycles with ``in_valid_i`` low since the
 previous accepted beat, whether the engine was stalled in them or not. A cycle with ``in_valid_i`` high and
 ``in_ready_o`` low is not idle. A beat is *near* when there were at most ``GAP_SLACK`` (2) idle cycles before
@@ -252,7 +252,7 @@ Bits  Field           Description
 0     SYNC            a frame start has been seen since reset and since the last restart beat
 1     APPLY_PENDING   an APPLY is in progress (see "Settings")
 2     APPLY_TAGGED    the pending APPLY has been tagged to a beat and can no longer be cancelled
-3     SIGNAL          the last beat through the frequency estimator was above the signal threshold
+3     SIGNAL          the last beat through the frequency estimator reached the ``SIGNAL`` threshold
 4     RESTART_PENDING a RESTART has been written and no beat has been tagged with it yet
 31:5  reserved
 ===== =============== ======================================================================
