@@ -22,52 +22,69 @@ The design is described in `doc/design.rst`, the ports and registers in `doc/int
 `doc/test_plan.rst` and the review findings in `doc/design_review.rst`. Software finds the register map in
 `sw/include/cpr_regs.h`.
 
+## Release 1.0
+
+This version is released as revision 1.0 of the block. Its `ID` register reads 0x4350_5210, and the fields of
+that register are described in `doc/interface.rst`. The release does not include:
+
+- a layout of the 48-lane build, which is synthesized and timed only (the specification leaves the full width
+  to synthesis and routes a 12-lane build)
+- gate-level simulation with delays, because the netlist is simulated with cell models that have none
+- fixes for the known issues listed at the end of this file
+
 ## Features
 
 - 48 X and 48 Y symbols a cycle, 8-bit I and Q, valid and ready on both streams, fixed latency of 38 cycles,
   with gaps tagged near or far and a two-entry output buffer that stops the pipeline only when full.
-- QPSK and 16QAM (inner and outer rings used for the estimate, Gray slicer per axis), with symbol settings
-  switched exactly at the frame-start lane and estimator settings at the next beat.
-- Frequency loop: fourth-power differential estimator per beat, updates applied exactly 18 accepted beats
-  later, gain 2^-5 to 2^-12, Δ held modulo a quarter turn per symbol, signal threshold.
-- Joint-polarization finite-lag Wiener filter with run-time lag 0 to 16, look-ahead across near gaps,
-  Brent-Kung scans with β^(2^s) weights and one single-cycle beat loop, a 20-bit coefficient table from
-  registers and six guard bits, within one output LSB of the direct form.
-- Pipelined CORDIC root, cycle count across lanes, pilot-aided slip correction with per-polarization
-  quadrants, up to three pilots a beat. Each pilot is judged as a common rotation of both polarizations or
-  as a rotation of one of them, by the margin of the best pair of own rotations over the best common one.
+- QPSK and 16QAM (inner and outer rings used for the estimate, Gray slicer per axis). Symbol settings switch
+  exactly at the frame-start lane and estimator settings at the next beat.
+- A frequency loop with a fourth-power differential estimator per beat and a signal threshold. Its updates
+  are applied 18 accepted beats later, the gain runs from 2^-5 to 2^-12, and Δ is held modulo a quarter turn
+  per symbol.
+- A joint-polarization finite-lag Wiener filter with a run-time lag of 0 to 16 and look-ahead across near
+  gaps. It uses Brent-Kung scans with β^(2^s) weights and one single-cycle beat loop, takes a 20-bit
+  coefficient table from registers, carries six guard bits and stays within one output LSB of the direct form.
+- A pipelined CORDIC root with the cycle count carried across lanes, and pilot-aided slip correction with a
+  quadrant per polarization and up to three pilots a beat. Each pilot is judged as a common rotation of both
+  polarizations or as a rotation of one of them, by the margin of the best pair of separate rotations over
+  the best common one.
 - Optional differential decoding of the quadrant bits.
-- APB4 registers with shadowing, APPLY at a frame start, CANCEL, and APPLY while unsynchronized.
+- APB4 registers with shadow copies. APPLY switches them in at a frame start (at the next beat while
+  unsynchronized), and CANCEL withdraws an APPLY that no beat is tagged with yet.
 - RESTART, which clears the estimator state at a beat boundary and loads the applied Δ without stopping
   the stream.
-- Monitors: saturating slip and pilot-error counters, the residual pilot error over a programmable window
-  (mean squared phase error as a ratio of two sums), Δ readback, and signal presence in STATUS.
+- Monitors with saturating slip and pilot-error counters, the residual pilot error over a programmable window
+  (mean squared phase error as a ratio of two sums), Δ readback and signal presence in STATUS.
 - A 12-lane build (`cpr_top_layout`) from the same configuration struct.
 
 ## Running the checks
 
-`make ci` is the test command. It runs lint, elaboration, the simulation tests, coverage, the formal proofs
-and the mutants, and closes with a line `N passed, M failed`. CI runs it through `.ci/run`, which first
-installs the Debian and Python packages it needs. It takes about 15 minutes on 8 cores.
+`make ci` is the test command. It runs the checks of the first table below and closes with a line
+`N passed, M failed`. CI runs it through `.ci/run`, which first installs the Debian and Python packages it
+needs, and it takes about 15 minutes on 8 cores. Each check leaves its log under `build/results/`. A failing
+test listed in `dv/known_issues.txt` is reported but does not fail the run.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full build (`cpr_top`) and the 12-lane build (`cpr_top_layout`), with the waivers in `lint/` |
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | model self-test, unit testbenches, every top-level case under the simulator and the target checks |
-| `make test-verilator` | the top-level cases under Verilator, from a random initial state |
 | `make coverage` | the top-level cases under Verilator from a random initial state, with line and branch coverage of `rtl/` against 90 percent |
-| `make formal` | SymbiYosys proofs of stream order (on the 12-lane top and a 4-lane skeleton) and of the pilot judgement, and a simulation of the same harnesses |
+| `make formal` | SymbiYosys proofs of stream order (on the 12-lane top and a 4-lane skeleton), of the pilot judgement and of the ingress slots, and a simulation of the same harnesses |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` on copies of the RTL |
-| `make synth` | synthesis of the full 48-lane build at the slow corner, area per unit, slack and filter multiplies (outside CI) |
-| `make pnr` | synthesis and layout of the 12-lane build at the slow and fast corners, with a check of the flow's reports (outside CI) |
-| `make equiv` | equivalence of a 12-lane netlist (by default the synthesized one, `EQUIV_NETLIST` for the routed one) to its RTL (outside CI) |
-| `make gls` | six 12-lane cases from the model on the RTL and then on a 12-lane netlist (`GLS_NETLIST`), every flip-flop starting at X (outside CI) |
-| `make format-check` | Verible formatting of `rtl/` and `dv/` (outside CI) |
 
-Each check leaves its log under `build/results/`. A failing test listed in `dv/known_issues.txt` is reported
-but does not fail the run. The team tools, their versions and which step each runs are in
-[tools/README.rst](tools/README.rst).
+The longer flows and a few extra checks are run by hand, outside CI:
+
+| Target | What it runs |
+| --- | --- |
+| `make test-verilator` | the top-level cases under Verilator, from a random initial state |
+| `make synth` | synthesis of the full 48-lane build at the slow corner, area per unit, slack and filter multiplies |
+| `make pnr` | synthesis and layout of the 12-lane build at the slow and fast corners, with a check of the flow's reports |
+| `make equiv` | equivalence of a 12-lane netlist (by default the synthesized one, `EQUIV_NETLIST` for the routed one) to its RTL |
+| `make gls` | six 12-lane cases from the model on the RTL and then on a 12-lane netlist (`GLS_NETLIST`), every flip-flop starting at X |
+| `make format-check` | Verible formatting of `rtl/` and `dv/` |
+
+The tools behind each step and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -81,7 +98,7 @@ Every figure below was measured on the RTL of this version.
 | Common slips at Q 9 dB | every slip corrected within P + D symbols | 200 of 200 at the first pilot (P 32, D 16, worst 31 symbols), 100 of 100 (P 64, D 8) | `make test` (`target_slips_*`) |
 | Common slips missed at the first pilot, model, 40,000 events a size | under 0.1 percent | 0.070 / 0.010 / 0.083 percent (1, 2, 3 quarter turns) | `make test` (`model/test_model`) |
 | Single-polarization offsets, model, 40,000 events a case | by the 2nd pilot at least 95 percent, by the 4th 99.9, other polarization moved at most 2 | 98.8 to 98.9 / 99.98 / at most 1.93 percent | `make test` (`model/test_model`) |
-| Single-polarization offsets in the RTL, 12 start cases and 72 mid-stream | the same limits | 84 of 84 by the second pilot, 2 of 84 moved the other polarization (known issue) | `make test` (`target_offsets_*`), and the seven `target_pol_*` cases (12 offsets) all met |
+| Single-polarization offsets in the RTL, 12 start cases and 72 mid-stream | the same limits | 84 of 84 by the second pilot, 2 of 84 moved the other polarization (known issue), and the seven `target_pol_*` cases (12 offsets) all met | `make test` (`target_offsets_*`, `target_pol_*`) |
 | 16QAM accuracy, BER 2e-2 with a known phase, linewidth × T 0 to 1.6e-3 | RTL Q within 0.3 dB of the float64 model | -0.022 / -0.023 / -0.030 / +0.012 / -0.010 dB | `make test` (`target_qam16_accuracy_*`) |
 | Differential QPSK, zero linewidth | BER about twice the coherent BER | ratio 2.003 (limit 2 ± 0.165 from the error counts), 0.74 dB | `make test` (`target_diff_qpsk_ratio`) |
 | Frequency loop pull-in, ±0.3 to ±0.98 Rs/8 | within about 40/μ beats | 11 of 11 cases, at most 122 beats at μ = 2^-5 (bound 1,280) and 330 at 2^-7 (bound 5,120) | `make test` (`target_freq_acquire_*`) |
@@ -94,18 +111,26 @@ Every figure below was measured on the RTL of this version.
 | Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`) pass on the RTL and on the routed netlist (449,661 cells), every flip-flop starting at X and the testbench checking that every control output, the output beat's flags and lane vectors included, is known once reset is released; 14 of 14 checks in about a minute | `make gls` |
 | Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,551 of 1,593), 96.2 percent of branches (750 of 780), no exclusions, 29 of 29 cover points | `make coverage` |
 | Formal proofs | lane order, nothing lost or duplicated, at most one correction per pilot | unbounded: stream order on the 4-lane skeleton, the pilot judgement at 12 and 48 lanes, the ingress slots at 48 lanes and the port rules of the 12-lane top; bounded to 54 cycles on the 12-lane top: each beat delivered exactly once, in order, lanes in place, and within 38 cycles while `out_ready` is high (known issue) | `make formal` |
-| Mutants | every deliberate test bug caught, at most two waived | 34 rows: 33 caught, 1 waived as equivalent (`wiener.1.1`, reason in the table). Three rows whose lines were rewritten left the table and three were drawn on the new lines | `make mutants` |
+| Mutants | every deliberate test bug caught, at most two waived | 34 rows: 33 caught, 1 waived as equivalent (`wiener.1.1`, reason in the table) | `make mutants` |
 
-The per-unit area of `make synth` in mm2 is: filter 0.120, unwrap 0.030, modulation removal 0.023, final
-derotation 0.021, symbol delay lines 0.026, frequency derotator 0.016, frequency estimator 0.009, ingress
-0.001, registers and monitors 0.001. The filter grew by 0.019 mm2 with the wider arithmetic and the CORDIC
-of the unwrap unit by 0.006 mm2 with its restructured stages. A run takes about 7 minutes on 8 threads.
+Per unit, `make synth` gives the following area and worst slack with ideal clocks and no buffer repair. A run
+takes about 7 minutes on 8 threads.
 
-With ideal clocks and no buffer repair, the worst slack per unit of `make synth` is: filter -304 ps (2,099
-endpoints, the multiply-adds of the broadcast lanes, the lag term and the scans), unwrap -51 ps (43, CORDIC
-stages); every other unit is met, modulation removal by +4 ps and the frequency estimator by +30 ps. These
-figures move by up to about 100 ps between runs of logically identical RTL (modulation removal showed -73 ps
-and the filter -236 ps in other runs of this session's final logic).
+| Unit | Area (mm2) | Worst slack, ideal clocks |
+| --- | --- | --- |
+| filter | 0.120 | -304 ps (2,099 endpoints, the multiply-adds of the broadcast lanes, the lag term and the scans) |
+| unwrap | 0.030 | -51 ps (43 endpoints, CORDIC stages) |
+| modulation removal | 0.023 | +4 ps |
+| final derotation | 0.021 | met |
+| symbol delay lines | 0.026 | met |
+| frequency derotator | 0.016 | met |
+| frequency estimator | 0.009 | +30 ps |
+| ingress | 0.001 | met |
+| registers and monitors | 0.001 | met |
+
+The filter grew by 0.019 mm2 with the wider arithmetic, and the CORDIC of the unwrap unit by 0.006 mm2 with
+its restructured stages. The slack figures move by up to about 100 ps between runs of logically identical RTL
+(modulation removal showed -73 ps and the filter -236 ps in other runs of the same logic).
 
 ## Layout
 
@@ -115,19 +140,19 @@ fast (BC) corners. The flow's settings are in `syn/layout/`. The core is sized f
 before repair, with a placement density of 0.65. `make pnr` fails unless every net is routed, the router
 leaves no DRC violation, and setup and hold are met at both corners at 360 MHz. It leaves the routed netlist,
 its constraints, parasitics and reports in `build/pnr/out`, and the figures in `build/pnr/out/summary.txt`.
-The whole 12-lane build is routed in one run. The 48-lane build is synthesized and timed only.
+The whole 12-lane build is routed in one run.
 
 ## Known issues
 
-- Clock, ideal-clock view of `make synth`: with ideal clocks and no buffer repair the 48-lane netlist misses
-  360 MHz in the filter by 304 ps (best figure -236 ps, after two attempts on the broadcast path) and in the
-  unwrap CORDIC by 51 ps (the restructured stages met with +182 ps when the unit was synthesized alone). A
-  bare multiply-add of the filter misses by 100 to 150 ps in this view, so moving selects out of its way
-  cannot close it. Modulation removal is met by +4 ps in this run and missed by 73 ps in another; a one-hot
-  form of its switch-lane select was tried and cost more than it saved. Synthesis's placement estimate meets
-  the clock with +45 ps, and the routed 12-lane build meets it at both corners (setup +315.0 ps at WC and +1021.1 ps at BC).
-- `target_offsets_mid_p64/target`: 2 of the 84 single-polarization offsets of the RTL cases (2.4 percent, limit
-  2) move the good polarization for one pilot interval. The rule does this in about 1.9 percent of quarter-turn
+- With ideal clocks and no buffer repair, the 48-lane netlist of `make synth` misses 360 MHz in the filter and
+  in the unwrap CORDIC (per-unit slack above). The best filter figure, after two attempts on the broadcast
+  path, was -236 ps. A bare multiply-add of the filter misses by 100 to 150 ps in this view, so moving selects
+  out of its way cannot close it. The restructured CORDIC stages met with +182 ps when the unit was
+  synthesized alone. Modulation removal is met in one run and missed in another, and a one-hot form of its
+  switch-lane select was tried and cost more than it saved. The placement estimate of synthesis meets the
+  clock, and the routed 12-lane build meets it at both corners.
+- In `target_offsets_mid_p64/target`, 2 of the 84 single-polarization offsets of the RTL cases (2.4 percent,
+  limit 2) move the good polarization for one pilot interval. The rule does this in about 1.9 percent of quarter-turn
   offsets at Q = 9 dB (model, 40,000 events), so the limit is met with little margin and a group of 84 offsets
   cannot tell 1.9 from 2 percent.
 - In the 12-lane build the filter exceeds one output LSB of the direct form at β = 255/256 with a constant
@@ -136,12 +161,12 @@ The whole 12-lane build is routed in one run. The 48-lane build is synthesized a
 - Stream order on the 12-lane top is proved to a depth of 54 cycles (bounded model check), not without a bound.
   The unbounded proof did not converge, and beyond 54 cycles the result rests on the unbounded proof of the
   4-lane skeleton and the argument that every unit stage advances under the same enable.
-- Layout: before placement the reset tree is not yet buffered, so the flow's floorplan repair sees a false
+- Before placement the reset tree is not yet buffered, so the floorplan repair of the layout flow sees a false
   recovery violation of about 15 ns and resizes many gates (some 54,000, +0.2 percent of area, in a run on an
   earlier version of the RTL). The routed result meets recovery. The smallest margin of the layout is the BC
-  hold slack (+19.5 ps) on the symbol delay lines.
-- The equivalence check runs with the checker's glitch rule off, because with it on the checker gives no answer
-  at the reset synchronizer. The function of the netlist is proved, but glitches on the clock and reset nets
+  hold slack on the symbol delay lines.
+- The equivalence check runs with the glitch rule of the checker off, because with it on the checker gives no
+  answer at the reset synchronizer. The function of the netlist is proved, but glitches on the clock and reset nets
   are not checked. If `make equiv` reaches its own time limit, only the checker's parent process is stopped.
 - Gate-level simulation uses the cell models without delays, so it checks function and reset behaviour, not
   timing. The cases `regs_all` and `regs_new` cannot be written for 12 lanes, because their expected STATUS
