@@ -1,184 +1,194 @@
 Test plan
 =========
 
-Every top-level test is a case folder written by the reference model (``dv/model/make_cases.py``) from a
+Every top-level test is a case folder that the reference model (``dv/model/make_cases.py``) writes from a
 definition in ``dv/tests/cases/``. The testbench (``dv/tb/``) plays the stimulus, models the demapper and
 checks every output beat against the model's expected file, bit for bit. Expected values come only from the
 model, which is written from ``doc/interface.rst`` and ``doc/design.rst``. Units with intricate arithmetic
-also have unit testbenches in ``dv/unit/`` whose vectors are computed from the same documents.
+also have unit testbenches in ``dv/unit/``, whose vectors are computed from the same documents.
 
 Top-level cases
 ---------------
 
-======================= ==================================================================== ===============
-Case                    What it shows                                                        Sink
-======================= ==================================================================== ===============
-noise_free_qpsk         noise-free QPSK leaves error-free and bit-exact, latency fixed       always, latency
-random_qpsk_q9          QPSK at Q = 9 dB with phase noise, bit-exact against the model       always
-gaps_0_to_4             idle gaps of 0 to 4 cycles around the near limit                     always
-gaps_stalled            the same stimulus with stalls inside the gaps, same output           gap_stall
-backpressure_random     random ``out_ready``                                                 random
-wait_valid_sink         a demapper that raises ready only after valid                        wait_valid
-reset_mid_traffic       reset with beats in flight, a beat and an APB access in the          always
-                        first cycle after reset
-all_zero                all-zero input for many beats                                        always
-negative_axis_crossing  the unwrapped phase crosses the negative real axis between           always
-                        lane 47 and lane 0
-frame_starts            frame starts in several lanes, a disagreeing one at lane 8           always
-                        (pilots at lanes 0, 8 and 40), two in one beat, spacing 64
-apply_rules             APPLY while unsynchronized, APPLY without frame start, CANCEL,       always
-                        PSLVERR cases, PSTRB
-lag_sweep               D of 0, 4 and 16, β, D and U shift switched at lanes 33 and 20       always
-diff_qpsk               differential decoding of precoded QPSK                               always
-qam16_basic             16QAM, noise-free and at a moderate SNR                              always
-mode_switch             QPSK to 16QAM and back at frame starts in lanes 0, 1 and 20,         always
-                        with new β, D and U shift at the same frame start
-regs_new                reset values, readback, PSTRB and PSLVERR of the 16QAM,              always
-                        frequency-loop and signal registers
-freq_loop_acquire       loop pull-in from Δ = 0 at 0.6 Rs/8                                  always
-freq_loop_edge          offset at 0.98 Rs/8 from Δ = 0 and from a loaded Δ near the edge     always
-freq_loop_gaps_a/b/c    one stimulus under three gap patterns, identical expected output     always
-freq_loop_backpressure  the same stimulus under random backpressure, same output             random
-freq_loop_zero_input    all-zero input for many beats with the loop on: Δ held, no           always
-                        slips, output recovers
-restart_on_shift_switch RESTART and a U-shift change of 8 up or down on one beat, 3 and      always
-                        40 cycles behind the previous beat: the cleared state wins
-beta_max_shift_rescale  every ``BETA`` at its largest value, so the state saturates before   always
-                        a U-shift increase and after a decrease
-======================= ==================================================================== ===============
+The last column names the testbench's demapper model (the sink), which drives ``out_ready``. In
+``noise_free_qpsk`` the testbench also checks the latency of every beat.
 
-The model refuses to write the four ``freq_loop_gaps``/``backpressure`` cases unless their expected files
-are identical, so a pass of all four shows that gaps and stalls do not change the output.
+======================= ======================================================================== ===============
+Case                    What it shows                                                            Sink
+======================= ======================================================================== ===============
+noise_free_qpsk         Noise-free QPSK leaves error-free and bit-exact, with a fixed latency.   always, latency
+random_qpsk_q9          QPSK at Q = 9 dB with phase noise, bit-exact against the model.          always
+gaps_0_to_4             Idle gaps of 0 to 4 cycles around the near limit.                        always
+gaps_stalled            The same stimulus with stalls inside the gaps gives the same output.     gap_stall
+backpressure_random     Random ``out_ready``.                                                    random
+wait_valid_sink         A demapper that raises ready only after valid.                           wait_valid
+reset_mid_traffic       Reset with beats in flight, and a beat and an APB access in the first    always
+                        cycle after reset.
+all_zero                All-zero input for many beats.                                           always
+negative_axis_crossing  The unwrapped phase crosses the negative real axis between lane 47 and   always
+                        lane 0.
+frame_starts            Frame starts in several lanes, two in one beat and a disagreeing one at  always
+                        lane 8 (pilots at lanes 0, 8 and 40), with a spacing of 64.
+apply_rules             APPLY while unsynchronized, APPLY without a frame start, CANCEL, the     always
+                        PSLVERR cases and PSTRB.
+lag_sweep               D of 0, 4 and 16, with β, D and the U shift switched at lanes 33 and 20. always
+diff_qpsk               Differential decoding of precoded QPSK.                                  always
+qam16_basic             16QAM, noise-free and at a moderate SNR.                                 always
+mode_switch             QPSK to 16QAM and back at frame starts in lanes 0, 1 and 20, with new β, always
+                        D and U shift at the same frame start.
+regs_new                Reset values, readback, PSTRB and PSLVERR of the 16QAM, frequency-loop   always
+                        and signal registers.
+freq_loop_acquire       Loop pull-in from Δ = 0 at 0.6 Rs/8.                                     always
+freq_loop_edge          An offset of 0.98 Rs/8, from Δ = 0 and from a loaded Δ near the edge.    always
+freq_loop_gaps_a/b/c    One stimulus under three gap patterns, with identical expected output.   always
+freq_loop_backpressure  The same stimulus under random backpressure gives the same output.       random
+freq_loop_zero_input    All-zero input for many beats with the loop on. Δ is held, no slip       always
+                        occurs and the output recovers.
+restart_on_shift_switch RESTART and a U-shift change of 8 up or down on one beat, 3 and 40       always
+                        cycles behind the previous beat. The cleared state wins.
+beta_max_shift_rescale  Every ``BETA`` at its largest value, so that the state saturates before  always
+                        a U-shift increase and after a decrease.
+======================= ======================================================================== ===============
+
+The model writes the four ``freq_loop_gaps`` and ``freq_loop_backpressure`` cases only if their expected files
+are identical. A pass of all four therefore shows that gaps and stalls do not change the output.
 
 Target checks
 -------------
 
-These cases are bit-exact like the others, and in addition ``dv/model/check_targets.py`` measures a target
-of the specification on the beats the RTL delivered (``received.txt``). ``make test`` records each as
-``top/<case>/target`` and prints its table into the check's log.
+These cases are checked bit for bit like the others. In addition, ``dv/model/check_targets.py`` measures one
+of the specification's targets on the beats the RTL delivered (``received.txt``). ``make test`` records each
+measurement as ``top/<case>/target`` and prints its table into the log of that check.
 
-============================== ======================================================================================
-Case                           Target
-============================== ======================================================================================
-target_accuracy_lw0 .. lw16    QPSK at Q = 9 dB, linewidth times symbol time 0, 4e-4, 8e-4, 1.2e-3 and 1.6e-3, D 16,
-                               8,000 beats: the RTL's BER-derived Q within 0.3 dB of the float64 model, and bursts
-                               of 11 or more bit errors equal to the bit-true model's
-target_slips_p32               200 common slips of 1, 2 and 3 quarter turns at Q = 9 dB, P 32, D 16: each
-                               corrected and flagged within P + D symbols
-target_slips_p64               100 more at P 64, D 8
-target_pol_start_{x,y}{1,2,3}  X or Y alone offset from the first symbol: corrected at the second pilot, the other
-                               polarization never wrong
-target_pol_mid                 six single-polarization offsets mid-stream, under the same rule
-target_offsets_start_p32_x1    one polarization offset from the first symbol by 1, 2 or 3 quarter turns, X and Y,
-.. p64_y3                      at P 32 (D 16) and P 64 (D 8): twelve cases of one offset each
-target_offsets_mid_p32, _p64   36 offsets each, X and Y in turn, 1, 2 and 3 quarter turns, moved across every
-                               position relative to the pilots. Every offset is corrected and flagged by the
-                               fourth pilot at or after it. Over the 84 offsets of the group at least 95 percent
-                               are corrected by the second pilot and at most 2 percent put the other polarization
-                               into the wrong quadrant for a pilot interval (measured by the check of
-                               target_offsets_mid_p64 on all fourteen cases)
-target_qam16_accuracy_lw0      16QAM at Q = 5.72 dB on the inner-ring scale (BER 2e-2 with a known phase),
-.. lw16                        linewidth times symbol time 0 to 1.6e-3, D 16, β from eq. (12), 4,000 beats: RTL Q
-                               within 0.3 dB of the float64 model, bursts equal to the bit-true model's
-target_qam16_diff              differential 16QAM at linewidth 1e-4: within 0.3 dB of the float64 model and
-                               within a factor of two of the known-phase differential BER
-target_diff_qpsk_coherent      QPSK at Q = 9 dB, zero linewidth, plain data: within 0.3 dB of the float64 model,
-                               and the reference for the next case
-target_diff_qpsk_ratio         the same bits and noise, precoded and differentially decoded: BER ratio to the
-                               coherent run within 2 plus or minus four standard deviations of the error counts
-target_freq_acquire_*          offsets of plus and minus 0.3, 0.6, 0.9 and 0.98 Rs/8 from Δ = 0, two from a Δ loaded
-                               at the far edge, one at GAIN 2: from beat 40/μ on, right quadrant from the second
-                               pilot past it and BER at most twice the known-phase figure
-============================== ======================================================================================
+===================================== ==============================================================================
+Case                                  Target
+===================================== ==============================================================================
+target_accuracy_lw0 .. lw16           QPSK at Q = 9 dB, with linewidth times symbol time 0, 4e-4, 8e-4, 1.2e-3 and
+                                      1.6e-3, D 16 and 8,000 beats. The Q derived from the RTL's BER must lie within
+                                      0.3 dB of the float64 model, and the bursts of 11 or more bit errors must
+                                      equal those of the bit-true model.
+target_slips_p32                      200 common slips of 1, 2 and 3 quarter turns at Q = 9 dB, P 32 and D 16. Each
+                                      must be corrected and flagged within P + D symbols.
+target_slips_p64                      100 more at P 64 and D 8.
+target_pol_start_{x,y}{1,2,3}         X or Y alone is offset from the first symbol. It must be corrected at the
+                                      second pilot, and the other polarization must never be wrong.
+target_pol_mid                        Six single-polarization offsets mid-stream, under the same rule.
+target_offsets_start_p32_x1 .. p64_y3 One polarization, X or Y, is offset from the first symbol by 1, 2 or 3 quarter
+                                      turns, at P 32 (D 16) and P 64 (D 8). These are twelve cases of one offset
+                                      each.
+target_offsets_mid_p32, _p64          36 offsets each, X and Y in turn, of 1, 2 and 3 quarter turns, moved across
+                                      every position relative to the pilots. Every offset must be corrected and
+                                      flagged by the fourth pilot at or after it. Over the 84 offsets of the group,
+                                      at least 95 percent must be corrected by the second pilot, and at most 2
+                                      percent may put the other polarization into the wrong quadrant for a pilot
+                                      interval. The check of target_offsets_mid_p64 measures these shares on all
+                                      fourteen cases.
+target_qam16_accuracy_lw0 .. lw16     16QAM at Q = 5.72 dB on the inner-ring scale (BER 2e-2 with a known phase),
+                                      linewidth times symbol time 0 to 1.6e-3, D 16, β from eq. (12) and 4,000
+                                      beats. The RTL's Q must lie within 0.3 dB of the float64 model, and the bursts
+                                      must equal those of the bit-true model.
+target_qam16_diff                     Differential 16QAM at linewidth 1e-4. Its Q must lie within 0.3 dB of the
+                                      float64 model, and its BER within a factor of two of the known-phase
+                                      differential BER.
+target_diff_qpsk_coherent             QPSK at Q = 9 dB, zero linewidth and plain data. Its Q must lie within 0.3 dB
+                                      of the float64 model, and it is the reference for the next case.
+target_diff_qpsk_ratio                The same bits and noise, precoded and differentially decoded. The ratio of its
+                                      BER to that of the coherent run must lie within 2 plus or minus four standard
+                                      deviations of the error counts.
+target_freq_acquire_*                 Offsets of plus and minus 0.3, 0.6, 0.9 and 0.98 Rs/8 from Δ = 0, two from a Δ
+                                      loaded at the far edge and one at GAIN 2. From beat 40/μ on, the quadrant must
+                                      be right from the second pilot after that beat, and the BER must be at most
+                                      twice the known-phase figure.
+===================================== ==============================================================================
 
 A pilot interval counts as being in the right quadrant when at least three quarters of its symbols carry the
-transmitted quadrant, and an offset counts as corrected at the pilot from which every later interval up to the
+transmitted quadrant. An offset counts as corrected at the pilot from which every later interval up to the
 next offset is right.
 
 Pilot judgement figures
 -----------------------
 
-The model's self-test measures the pilot judgement itself, with the function the model uses for the engine, in
-``make test-model`` (recorded as ``model/pilot_judgement``). The pilot vectors come from a bit-true run of the
-model at Q = 9 dB, P 32, D 16 and linewidth times symbol time 1e-4 without slips, and every event is a window of
-12 consecutive pilots of that run, one window starting at each of 40,000 pilots. The first four pilots of a
-window are judged as they are, so that the pending differences start as noise left them. From the fifth on,
-both polarizations (a common slip) or one of them is turned by 1, 2 or 3 quarter turns. The rule lies within a
-few tenths of a percent of two of its limits, where 10,000 events would leave a sampling error of about 0.14
-percent. The test also prints common slips met by a pending difference equal to them, for information.
+The model's self-test also measures the pilot judgement on its own, with the same function the model uses
+for the engine. It runs in ``make test-model`` and is recorded as ``model/pilot_judgement``. The pilot vectors
+come from a bit-true run of the model at Q = 9 dB, P 32, D 16 and linewidth times symbol time 1e-4 without
+slips. Each event is a window of 12 consecutive pilots of that run, and one window starts at each of 40,000
+pilots. The first four pilots of a window are judged unchanged, so that the pending differences start as noise
+left them. From the fifth pilot on, both polarizations (a common slip) or one of them are turned by 1, 2 or 3
+quarter turns. We use 40,000 events because the rule lies within a few tenths of a percent of two of its
+limits, and 10,000 events would leave a sampling error of about 0.14 percent. The test also prints, for
+information, the common slips that meet a pending difference equal to them.
 
-=============================================================== ====================
-Measure, per size and polarization, over 40,000 events          Target
-=============================================================== ====================
-common slip not corrected on both polarizations at its first    under 0.1 percent
-pilot
-single-polarization offset corrected by its second pilot        at least 95 percent
-the same, by its fourth pilot                                   at least 99.9 percent
-the other polarization's quadrant moved at any of the four      at most 2 percent
-pilots from the offset on
-=============================================================== ====================
+====================================================================================== =====================
+Measure, per size and polarization, over 40,000 events                                 Target
+====================================================================================== =====================
+common slip not corrected on both polarizations at its first pilot                     under 0.1 percent
+single-polarization offset corrected by its second pilot                               at least 95 percent
+the same, by its fourth pilot                                                          at least 99.9 percent
+the other polarization's quadrant moved at any of the four pilots from the offset on   at most 2 percent
+====================================================================================== =====================
 
 Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on four harnesses in ``formal/``. Each property is also written as
-concurrent SVA, and ``tb_cpr_fv`` runs the same harnesses for 200,000 random cycles in the simulator. There
-the 12-lane top is reset every 4,000 cycles in mid-traffic, and the testbench also compares the frame-start
-vector of every delivered beat with that of the accepted beat in the same place.
+concurrent SVA, and ``tb_cpr_fv`` runs the same harnesses for 200,000 random cycles in the simulator. In that
+run the 12-lane top is reset every 4,000 cycles in mid-traffic, and the testbench also compares the
+frame-start vector of every delivered beat with that of the accepted beat in the same place.
 
 The stream proofs of the shipped 12-lane top, ``cpr_top_layout``, watch only its ports. The frame-start vector
-of a beat leaves the engine unchanged, so the harness ``cpr_top_order`` uses it as a tag and leaves the
-symbols free. Any frame-start vector is legal at the input, since only the lowest bit acts. The design is read
-with ``SYNTHESIS`` defined and split into single bits, and everything outside the cone of the checks is
-deleted before the proof. That leaves the reset, stall, valid and sideband registers and the output buffer,
-about 600 flip-flops with the harness's own, and no datapath. The register port only reads, following APB4
-timing, and ``rst_ni`` may fall in any cycle. Two tagging schemes are used, each with its own assumptions:
+of a beat passes through the engine unchanged, so the harness ``cpr_top_order`` uses it as a tag and leaves
+the symbols free. Any frame-start vector is legal at the input, because only the lowest bit acts. The design
+is read with ``SYNTHESIS`` defined and split into single bits, and everything outside the cone of the checks
+is deleted before the proof. What remains is the reset, stall, valid and sideband registers and the output
+buffer, about 600 flip-flops including those of the harness, and no datapath. The register port only reads,
+following APB4 timing, and ``rst_ni`` may fall in any cycle. We use two tagging schemes, each with its own
+assumptions:
 
 * Marks. Two watched beats, picked freely among the accepted beats, carry a one-hot vector, the first in lane
   T and a later one in lane U. No other accepted beat sets lane T or U, and its other lanes are free.
-* Counts. The accepted beat with index W carries a free vector V and no other accepted beat carries V.
+* Counts. The accepted beat with index W carries a free vector V, and no other accepted beat carries V.
 
 T, U, W and V are free constants. The bounds come from the interface. A beat accepted in cycle t is shown in
 the 38th cycle after t that advances the pipeline, and a cycle with ``out_ready`` high makes the next cycle
 advance. While a beat is in flight and ``out_ready`` is high without a delivery, the buffer is empty and the
-pipeline advances, so the oldest beat is delivered in the 38th cycle at the latest. A given beat can need
-one cycle more, because the first cycle of such a run may still be a stall.
+pipeline advances, so the oldest beat is delivered in the 38th cycle at the latest. A given beat can need one
+cycle more, because the first cycle of such a run may still be a stall.
 
-================================ ================================================================ ===========
-Harness                          Property                                                         Result
-================================ ================================================================ ===========
-``cpr_top_order.prove``          ``in_ready`` and ``out_valid`` are low in reset and for three    unbounded
-(12 lanes, whole top)            edges after its release, and ``in_ready`` is high in the first   (abc pdr)
-                                 cycle after; ``out_ready`` high makes ``in_ready`` high in the
-                                 next cycle; a shown beat stays, with its frame-start vector,
-                                 until it is delivered
-``cpr_top_order.bmc``            marks: the first watched beat is shown exactly once, with        depth 54
-(12 lanes, whole top)            exactly its vector, first in the 38th advancing cycle after its  (abc bmc3)
-                                 acceptance; the second is shown only after the first was
-                                 delivered; with ``out_ready`` held high the first is delivered
-                                 within 39 cycles
-``cpr_top_order.bmc_counts``     counts: the delivered beat with index W carries V and no other   depth 54
-(12 lanes, whole top)            delivered beat does; ``out_valid`` is never high with nothing in (abc bmc3)
-                                 flight; at most 40 beats are in flight; with a beat in flight
-                                 and ``out_ready`` held high a beat is delivered within 38 cycles
-``cpr_stream_order`` (4 lanes,   beats leave in order, each exactly once, lane k at lane k, with  unbounded
-ingress, 3-stage delay, output   any input gaps, any ``out_ready`` and reset mid-traffic; every   (abc pdr)
-buffer, the top's stall rule)    push is taken; with ``out_ready`` high no more than 4 cycles
-                                 pass without a delivery
-``cpr_slip`` (12 and 48 lanes)   a quadrant changes only at a lane with a valid pilot slot, so at unbounded
-                                 most once per pilot; bubbles change nothing; the slip flag is    (abc pdr)
-                                 set exactly on beats whose quadrants moved
-``cpr_ingress_slots`` (48 lanes) pilot slots are packed, in rising lane order, within the beat,   unbounded
-                                 match the pilot mask, and bubbles carry none                     (abc pdr)
-================================ ================================================================ ===========
+============================== ======================================================================== ===========
+Harness                        Property                                                                 Result
+============================== ======================================================================== ===========
+``cpr_top_order.prove``        12 lanes, whole top. ``in_ready`` and ``out_valid`` are low in reset and unbounded
+                               for three edges after its release, and ``in_ready`` is high in the first (abc pdr)
+                               cycle after that. ``out_ready`` high makes ``in_ready`` high in the next
+                               cycle. A shown beat stays, with its frame-start vector, until it is
+                               delivered.
+``cpr_top_order.bmc``          12 lanes, whole top, marks. The first watched beat is shown exactly      depth 54
+                               once, with its vector unchanged, first in the 38th advancing cycle after (abc bmc3)
+                               its acceptance. The second is shown only after the first was delivered.
+                               With ``out_ready`` held high the first is delivered within 39 cycles.
+``cpr_top_order.bmc_counts``   12 lanes, whole top, counts. The delivered beat with index W carries V,  depth 54
+                               and no other delivered beat does. ``out_valid`` is never high with       (abc bmc3)
+                               nothing in flight. At most 40 beats are in flight. With a beat in flight
+                               and ``out_ready`` held high, a beat is delivered within 38 cycles.
+``cpr_stream_order``           4 lanes with the ingress, a 3-stage delay, the output buffer and the     unbounded
+                               top's stall rule. Beats leave in order, each exactly once and lane k at  (abc pdr)
+                               lane k, with any input gaps, any ``out_ready`` and reset mid-traffic.
+                               Every push is taken. With ``out_ready`` high no more than 4 cycles pass
+                               without a delivery.
+``cpr_slip``                   12 and 48 lanes. A quadrant changes only at a lane with a valid pilot    unbounded
+                               slot, and so at most once per pilot. Bubbles change nothing. The slip    (abc pdr)
+                               flag is set on exactly those beats whose quadrants moved.
+``cpr_ingress_slots``          48 lanes. Pilot slots are packed in rising lane order within the beat    unbounded
+                               and match the pilot mask, and bubbles carry none.                        (abc pdr)
+============================== ======================================================================== ===========
 
-A bounded run covers every input sequence of 54 cycles from reset: 4 cycles of reset and release, the
-latency of 38, the 2 entries of the output buffer and 10 cycles of input gaps, stalls and further resets in
-any arrangement. Up to about a dozen beats reach the output in that time. ``cpr_top_order.cover`` shows that
-the checks are not vacuous: within 50 cycles both watched beats and the beat with index 2 are delivered, a
-beat is delivered while the input is stalled, and the bound of 38 cycles is reached exactly. That of a watched
-beat is reached to within one cycle, because its last cycle needs a full buffer first and so more than 80
-cycles.
+A bounded run covers every input sequence of 54 cycles from reset. The 54 cycles are 4 of reset and release,
+the latency of 38, the 2 entries of the output buffer and 10 of input gaps, stalls and further resets in any
+arrangement. Up to about a dozen beats reach the output in that time. ``cpr_top_order.cover`` shows
+that the checks are not vacuous. Within 50 cycles both watched beats and the beat with index 2 are delivered,
+a beat is delivered while the input is stalled, and the bound of 38 cycles is reached exactly. The bound of a
+watched beat is reached to within one cycle, because its last cycle needs a full buffer first and so more
+than 80 cycles.
 
 The order, latency and progress checks of the top were not proved without a bound. PDR stayed at frames 42 to
 45 on them for more than ten minutes with either scheme, also with the marks in fixed lanes and after merging
@@ -188,21 +198,26 @@ minute, so the depth is 54. For longer traffic the result rests on the 4-lane sk
 unbounded, and on the argument that every unit stage is the same enabled shift register and that the stall
 depends only on the output buffer.
 
-With two jobs ``make formal`` passed all 12 runs in 9 minutes 35 seconds of wall time. The runs of the top
+With two jobs, ``make formal`` passed all 12 runs in 9 minutes 35 seconds of wall time. The runs of the top
 took 73 s (``prove``), 155 s (``bmc``), 163 s (``bmc_counts``) and 120 s (``cover``), and the longest run
 is ``cpr_slip.prove_full`` at 383 s.
 
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench under Verilator with line coverage (which also counts the
-arms of every ``if``, ``case`` and ``?:``), runs every case from a random initial state and compares the
-merged totals of ``rtl/`` with the 90 percent goal. ``dv/coverage_exclusions.txt`` holds the exclusions, and
-it is empty. The same run counts the testbench's cover points, which watch only the top's ports: idle gaps of
-0 to 4 or more cycles, a stall inside an input gap, a full output buffer, a demapper waiting for valid,
-frame starts in lane 0, a middle lane, the last lane and twice in a beat, beats with 0 to 3 pilots, the slip
-and pilot-error flags, 16QAM outer decisions, and the APB and reset cases. ``dv/tb/cover_points.txt`` lists
-each with its reason and the cases that hit it, and the run fails if one is missed.
+``make coverage`` builds the top-level testbench under Verilator with line coverage, which also counts the
+arms of every ``if``, ``case`` and ``?:``. It runs every case from a random initial state and compares the
+merged totals of ``rtl/`` with the 90 percent goal. The exclusions would be listed in
+``dv/coverage_exclusions.txt``, which is empty. The same run counts the testbench's cover points, which watch
+only the top's ports:
 
-The reset points come only from ``reset_mid_traffic`` and ``restart_mid_traffic``, and no APB access is
-under way while ``rst_ni`` itself is low, so an access held through the reset pulse itself is not covered.
+* idle gaps of 0 to 4 or more cycles, and a stall inside an input gap
+* a full output buffer and a demapper waiting for valid
+* frame starts in lane 0, in a middle lane, in the last lane and twice in a beat
+* beats with 0 to 3 pilots
+* the slip and pilot-error flags and 16QAM outer decisions
+* the APB and reset cases
+
+``dv/tb/cover_points.txt`` lists each point with its reason and the cases that hit it, and the run fails if
+one is missed. The reset points come only from ``reset_mid_traffic`` and ``restart_mid_traffic``. No APB
+access is under way while ``rst_ni`` itself is low, so an access held through the reset pulse is not covered.
