@@ -14,7 +14,7 @@ SYNTH := gatesyn
 # $(call elab_check,TOP,FILE LIST)
 elab_check = $(SYNTH) lint --top $(1) --rules chip --no-latches -F $(2)
 
-# Synthesis at the slow corner: RVT cells, with the platform's barred cells
+# Synthesis at the slow corner with RVT cells
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
@@ -26,9 +26,9 @@ SYNTH_THREADS ?= $(JOBS)
 synth_run = $(SYNTH) tools/synth.tcl top=$(1) files=$(2) sdc=$(3) out=$(4) threads=$(SYNTH_THREADS) \
   "libs=$(SYNTH_LIBS)" "dont_use=$(SYNTH_DONT_USE)" "keep=$(5)" $(if $(6),stages=$(6))
 
-# Router, in place of openroad under the stock flow. The synthesized netlist and constraints are copied in
-# as the flow's own synthesis results, and make is told they are old (-o), so the flow's synthesis never
-# runs. Results, reports and logs go straight under WORK.
+# Router, in place of openroad under the stock flow
+# We copy the synthesized netlist and constraints in as the flow's synthesis results and tell make they are
+# old (-o), because the flow would otherwise run its own synthesis. Results, reports and logs go under WORK.
 PNR := laypnr
 PNR_EXE ?= $(shell command -v $(PNR))
 PNR_TARGET ?= finish
@@ -47,7 +47,7 @@ EQUIV := eqcheck
 # Commands that must be installed
 TOOL_COMMANDS := $(SIM) $(SYNTH)
 
-# Gate-level simulation: the platform's RVT cell models with their timing off, so every flip-flop starts at X
+# Gate-level simulation with the RVT cell models, timing off
 GLS_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
 # $(call gls_batch,OUT,LIST,FILE LIST OPTIONS,TOP): as sim_batch, with the cell models as a library
