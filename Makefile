@@ -41,9 +41,10 @@ SLANG_WAIVERS := lint/slang.f
 VERILATOR_TB_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style
 
-# Unit testbenches. Every dv/unit/tb_<unit>.sv has top module tb_<unit> and is built with rtl/cpr.f, plus
-# dv/unit/tb_<unit>.f if it needs more files. A unit with vectors has two entries below: the command that
-# writes them into folder $(1), and the testbench's plusargs for that folder.
+# Unit testbenches
+# Each dv/unit/tb_<unit>.sv has top module tb_<unit> and is built with rtl/cpr.f, plus dv/unit/tb_<unit>.f
+# if it needs more files. A unit with vectors has a command that writes them into folder $(1) and the
+# plusargs that point its testbench to that folder.
 UNIT_NAMES := $(patsubst dv/unit/tb_%.sv,%,$(wildcard dv/unit/tb_*.sv))
 vectors_cpr_derot = $(PYTHON) dv/unit/derot_vectors.py --out $(1)
 args_cpr_derot = +vectors=$(1)
@@ -142,8 +143,9 @@ test-targets:
 	  $(RECORD) top/targets -- sh -c 'echo "no target case in $(BUILD)/top/list.txt"; exit 1' || true; fi; \
 	for name in $$names; do $(RECORD) top/$$name/target -- $(CHECK_TARGETS) $(CASES)/$$name || true; done
 
-# The filter's one-LSB invariant on noise-free input and the Monte Carlo figures of the pilot judgement are
-# checks of their own, so that either can be listed as a known issue without hiding the rest of the self-test
+# We run the filter's one-LSB invariant on noise-free input and the Monte Carlo figures of the pilot
+# judgement as checks of their own, so that either can be listed as a known issue without hiding the rest of
+# the self-test.
 FILTER_LSB_TEST := test_filter_within_one_lsb_noise_free_largest_pole
 PILOT_TESTS := test_pilot_judgement_
 
@@ -163,7 +165,7 @@ unit-%:
 	@$(call sim_batch,$(BUILD)/unit/$*/run,$(BUILD)/unit/$*/list.txt,$(call unit_files,$*),tb_$*)
 	@$(JUDGE) unit $(BUILD)/unit/$*/list.txt $(BUILD)/unit/$*/run
 
-# The same cases under Verilator, which also measures coverage
+# The same cases under Verilator, from a random initial state
 VERILATOR_DIR := $(BUILD)/verilator
 
 test-verilator:
@@ -363,11 +365,11 @@ formal-sim:
 	@$(call sim_batch,$(FORMAL_DIR)/sim/run,$(FORMAL_DIR)/sim/list.txt,$(FORMAL_SIM_FILES),tb_cpr_fv)
 	@$(JUDGE) formal $(FORMAL_DIR)/sim/list.txt $(FORMAL_DIR)/sim/run
 
-# Line and branch coverage of the RTL over every case, outside CI. Verilator's line coverage also counts
-# the arms of every if, case and ?: as branch points, which the report totals apart from the lines. The
-# counters made one evaluation function so large that the compiler ran for over 15 minutes on it, so the
-# build splits functions at 1000 statements. The testbench's cover points are counted with the user coverage
-# and each one listed in COVER_POINTS must be hit.
+# Line and branch coverage of the RTL over every case
+# Verilator's line coverage also counts the arms of every if, case and ?: as branch points, which the report
+# totals apart from the lines. We split functions at 1000 statements, because the counters made one
+# evaluation function so large that the compiler ran for over 15 minutes on it. The testbench's cover points
+# are counted with the user coverage, and every one listed in COVER_POINTS must be hit.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_GOAL ?= 90
 COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
