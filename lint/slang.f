@@ -1,4 +1,4 @@
-// Lint waivers for slang, each with its reason above it
+// slang waivers
 
 // A default arm under unique case keeps X out of simulation and gives synthesis a value for unused codes
 -Wno-case-redundant-default

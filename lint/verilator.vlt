@@ -1,5 +1,5 @@
 `verilator_config
-// Lint waivers, each with its reason above it
+// Lint waivers
 
 // The synchronizer's first flop is reset asynchronously and feeds the second as data, by design
 lint_off -rule SYNCASYNCNET -file "*/cpr_reset_sync.sv"

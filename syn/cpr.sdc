@@ -1,4 +1,4 @@
-# Alterf-CPR constraints: one clock at 360 MHz, times in ps
+# Alterf-CPR constraints, times in ps
 
 set clock_period 2777
 
@@ -18,6 +18,6 @@ set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
-# The reset input is asserted asynchronously and released through the synchronizer at the top, so only
-# its synchronized copy is timed.
+# We time only the synchronized copy of the reset, because the input is asserted asynchronously and released
+# through the synchronizer at the top.
 set_false_path -from [get_ports rst_ni]
