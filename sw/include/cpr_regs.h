@@ -1,4 +1,4 @@
-/* Alterf-CPR register map, as given in doc/interface.rst */
+/* Alterf-CPR register map */
 #ifndef CPR_REGS_H
 #define CPR_REGS_H
 
@@ -62,9 +62,10 @@
 #define CPR_EST_U_SHIFT_SHIFT 8
 #define CPR_EST_U_SHIFT_MASK UINT32_C(0x00000f00)
 
-/* DELTA, estimator group, two's complement in 2^-24 turn per symbol */
+/* DELTA, estimator group */
 #define CPR_DELTA_OFFSET 0x018u
 #define CPR_DELTA_RESET UINT32_C(0x00000000)
+/* Two's complement, in units of 2^-24 turn per symbol */
 #define CPR_DELTA_DELTA_SHIFT 0
 #define CPR_DELTA_DELTA_MASK UINT32_C(0x003fffff)
 
@@ -104,22 +105,25 @@
 #define CPR_SIGNAL_SIGNAL_SHIFT 0
 #define CPR_SIGNAL_SIGNAL_MASK UINT32_C(0x0000ffff)
 
-/* MSPE_WINDOW, not shadowed; a window closes once it holds 2^W judged pilots */
+/* MSPE_WINDOW, not shadowed */
 #define CPR_MSPE_WINDOW_OFFSET 0x030u
 #define CPR_MSPE_WINDOW_RESET UINT32_C(8)
+/* A window closes once it holds 2^W judged pilots */
 #define CPR_MSPE_WINDOW_W_SHIFT 0
 #define CPR_MSPE_WINDOW_W_MASK UINT32_C(0x0000000f)
 
-/* Monitors, read only, reset 0; the counters saturate at 65535 */
+/* Monitors, read only, reset 0 */
 #define CPR_SLIP_COUNT_OFFSET 0x040u
 #define CPR_SLIP_COUNT_COUNT_SHIFT 0
 #define CPR_SLIP_COUNT_COUNT_MASK UINT32_C(0x0000ffff)
 #define CPR_PILOT_ERRORS_OFFSET 0x044u
 #define CPR_PILOT_ERRORS_COUNT_SHIFT 0
 #define CPR_PILOT_ERRORS_COUNT_MASK UINT32_C(0x0000ffff)
+/* Saturation value of both counters */
 #define CPR_COUNT_MAX UINT32_C(65535)
 
-/* Last closed window: MSPE in rad^2 is about MSPE_NUM / MSPE_DEN */
+/* Last closed window */
+/* MSPE in rad^2 is about MSPE_NUM / MSPE_DEN */
 #define CPR_MSPE_NUM_OFFSET 0x048u
 #define CPR_MSPE_NUM_NUM_SHIFT 0
 #define CPR_MSPE_NUM_NUM_MASK UINT32_C(0xffffffff)
@@ -135,7 +139,7 @@
 #define CPR_DELTA_NOW_DELTA_SHIFT 0
 #define CPR_DELTA_NOW_DELTA_MASK UINT32_C(0x003fffff)
 
-/* BETA[1..N], estimator group, N is 48 in the full build and 12 in the layout build */
+/* BETA[1..N], estimator group */
 #define CPR_BETA_BASE 0x100u
 #define CPR_BETA_OFFSET(j) (CPR_BETA_BASE + 4u * ((uint32_t)(j) - 1u))
 #define CPR_BETA_COUNT_FULL 48u
@@ -144,11 +148,12 @@
 #define CPR_BETA_BETA_SHIFT 0
 #define CPR_BETA_BETA_MASK UINT32_C(0x000fffff)
 
-/* PILOT[0..63], symbol group, QPSK value v is the angle 45 + 90 v degrees */
+/* PILOT[0..63], symbol group */
 #define CPR_PILOT_BASE 0x200u
 #define CPR_PILOT_OFFSET(i) (CPR_PILOT_BASE + 4u * (uint32_t)(i))
 #define CPR_PILOT_COUNT 64u
 #define CPR_PILOT_RESET UINT32_C(0x00000000)
+/* QPSK value v is the angle 45 + 90 v degrees */
 #define CPR_PILOT_X_SHIFT 0
 #define CPR_PILOT_X_MASK UINT32_C(0x00000003)
 #define CPR_PILOT_Y_SHIFT 2
