@@ -84,9 +84,10 @@ target_offsets_mid_p32, _p64          36 offsets each, X and Y in turn, of 1, 2 
                                       interval. The check of target_offsets_mid_p64 measures these shares on all
                                       fourteen cases.
 target_qam16_accuracy_lw0 .. lw16     16QAM at Q = 5.72 dB on the inner-ring scale (BER 2e-2 with a known phase),
-                                      linewidth times symbol time 0 to 1.6e-3, D 16, β from eq. (12) and 4,000
-                                      beats. The RTL's Q must lie within 0.3 dB of the float64 model, and the bursts
-                                      must equal those of the bit-true model.
+                                      linewidth times symbol time 0 to 1.6e-3, D 16 and 4,000 beats, with β from eq.
+                                      (12) of Taylor, "Phase Estimation Methods for Optical Coherent Detection Using
+                                      Digital Signal Processing". The RTL's Q must lie within 0.3 dB of the float64
+                                      model, and the bursts must equal those of the bit-true model.
 target_qam16_diff                     Differential 16QAM at linewidth 1e-4. Its Q must lie within 0.3 dB of the
                                       float64 model, and its BER within a factor of two of the known-phase
                                       differential BER.
