@@ -178,7 +178,8 @@ LSB of the serial direct form with the exact pole (``make test-model``). On a st
 do not average out, because each beat repeats the same products, and the beat loop multiplies their sum by
 up to 1 / (1 - β^48), about 6 at β = 255/256. This holds for the coefficients' own rounding too, and that
 error grows with the amplitude of U, so at the largest pole and a full-scale U an 18-bit table alone would
-exceed the limit.
+exceed the limit. In the 12-lane build the factor is 1 / (1 - β^12), about 22, and there the same input
+ends 1.55 LSB from the direct form, which is listed as a known issue.
 
 The rescale of a switch is kept out of the beat loop, which holds only the multiply-add of step 4, its
 saturation and a select. Beside the loop, a second multiply-add on lane N - 1 forms the next state already
