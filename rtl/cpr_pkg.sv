@@ -41,9 +41,12 @@ package cpr_pkg;
   localparam int unsigned LatencyUnwrap = 11;
   localparam int unsigned LatencyDerot = 4;
 
-  // Frequency-error estimator beside the filter, counted from the modulation-removal output
+  // Frequency-error estimator beside the filter, in cycles from the modulation-removal output. The update
+  // delay is the most that the loop delay K leaves, and the estimator may deliver its update earlier.
   localparam int unsigned FreqEstSignalDelay = 3;
   localparam int unsigned FreqEstUpdateDelay = 12;
+
+  // Engine latency
   localparam int unsigned Latency = LatencyIngress + LatencyFreq + LatencyModrem + LatencyWiener +
       LatencyUnwrap + LatencyDerot;
 

@@ -2,8 +2,8 @@
 //
 // Each cycle the engine takes one beat of LANES X and LANES Y symbols, removes the frequency offset,
 // estimates the laser phase once for both polarizations with a look-ahead Wiener filter, resolves the
-// quadrant at pilots and hands back the derotated symbols and their decisions exactly Latency cycles
-// later. The whole pipeline advances together and stops only while the output buffer is full.
+// quadrant at pilots and hands the derotated symbols and their decisions to the demapper Latency advancing
+// cycles later. The whole pipeline advances together and stops only while the output buffer is full.
 module cpr_top #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type in_beat_t = cpr_beat_pkg::in_beat_t,
@@ -165,7 +165,7 @@ module cpr_top #(
       .mspe_pilots_i(mspe_pilots)
   );
 
-  // Ingress and pilot demultiplexer
+  // Ingress, near tag and pilot slots
   cpr_ingress #(
       .CFG(CFG),
       .in_beat_t(in_beat_t),
@@ -225,7 +225,7 @@ module cpr_top #(
       .term_o(modrem_term)
   );
 
-  // Frequency error from the joint terms, and signal detection
+  // Frequency error and signal detection
   cpr_freq_est #(
       .CFG(CFG),
       .info_t(info_t)
@@ -319,7 +319,7 @@ module cpr_top #(
       .residual_den_o(unwrap_residual_den)
   );
 
-  // Slip, pilot-error and residual monitors, counting each beat as it moves on into the derotation
+  // Monitors, counting each beat as it enters the derotation
   assign monitor_beat = advance[UnitDerot] && unwrap_info.valid;
 
   cpr_monitors #(
