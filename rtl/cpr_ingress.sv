@@ -1,11 +1,11 @@
 // Input register, near tag, pilot counter and settings tags
 //
-// Each accepted beat is registered together with its sideband: whether it followed its predecessor
+// Each accepted beat is registered with its sideband, which tells whether it followed its predecessor
 // closely enough to serve as look-ahead, which lanes carry pilots and what they should hold, and where a
 // pending APPLY or RESTART takes over. The pilot counter keeps the lane of the next pilot of the running
 // frame, counted from lane 0 of the next beat, and its pilot number. The lowest frame-start bit of a beat
-// restarts the count there, and pilots of the old count below that lane still stand. A restarted beat is
-// treated as if no frame start had been seen before it.
+// restarts the count at its lane, and pilots of the old count below that lane still stand. A restarted
+// beat is treated as if no frame start had been seen before it.
 module cpr_ingress #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type in_beat_t = cpr_beat_pkg::in_beat_t,
@@ -32,7 +32,7 @@ module cpr_ingress #(
 
   localparam int unsigned Lanes = CFG.lanes;
   localparam int unsigned Slots = pilot_slots(Lanes);
-  // most pilots of one count that fit in a beat
+  // Most pilots of one count in a beat
   localparam int unsigned RunPilots = (Lanes + 31) / 32;
   localparam int unsigned RunWidth = $clog2(RunPilots + 1);
   localparam int unsigned PositionWidth = LaneWidth + 2;
@@ -94,7 +94,7 @@ module cpr_ingress #(
 
   info_t info_d;
 
-  // Estimator settings are loaded further down the pipeline
+  // Settings used by later units
   logic unused_settings;
   assign unused_settings = ^{
       settings_i.mod_16qam,
@@ -130,8 +130,8 @@ module cpr_ingress #(
   assign near = idle_q <= IdleWidth'(CFG.gap_slack);
 
   // Restart tag
-  // A restart forgets the frame before its beat, so everything below reads the synchronized state
-  // through it. The request comes straight from a register, which keeps this off the pilot path.
+  // A restart forgets the frame before its beat, so the tag and pilot logic below reads synced rather
+  // than synced_q. The request comes straight from a register, which keeps it off the pilot path.
   assign restart_tagged_o = accept && restart_request_i;
   assign synced = synced_q && !restart_request_i;
 

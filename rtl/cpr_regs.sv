@@ -1,10 +1,10 @@
 // APB4 register file with shadow settings, the APPLY and RESTART handshakes and the monitor readout
 //
-// Every access completes in its first access cycle. Software writes the shadow registers, which drive the
-// settings of every unit directly, and each unit loads its own copy when the beat tagged by ingress reaches
-// it. Shadow writes are refused while an APPLY is pending, so the shadow set cannot change under a unit that
-// has not switched yet. RESTART is a second request to ingress with its own pending bit, and CLEAR and
-// MSPE_WINDOW writes reach the monitors as one-cycle pulses.
+// Software writes the shadow registers, which drive the settings of every unit directly, and each unit
+// loads its own copy when the beat tagged by ingress reaches it. Shadow writes are refused while an APPLY is
+// pending, so the shadow set cannot change under a unit that has not switched yet. RESTART is a second
+// request to ingress with its own pending bit, and CLEAR and MSPE_WINDOW writes reach the monitors as
+// one-cycle pulses.
 module cpr_regs #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type apb_req_t = cpr_beat_pkg::apb_req_t,
@@ -349,7 +349,7 @@ module cpr_regs #(
   assign beta_o = beta_q;
 
   // APPLY and CANCEL
-  // A CANCEL in the cycle of the tagging beat loses, because ingress has already switched that beat.
+  // A CANCEL in the cycle of the tagging beat loses, because ingress has already tagged that beat.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
@@ -373,8 +373,8 @@ module cpr_regs #(
   assign apply_request_o = pending_q && !tagged_q;
 
   // RESTART
-  // The tagging beat clears the request, and a RESTART written in that cycle is still one written while
-  // pending, so it is dropped.
+  // A RESTART written in the cycle of the tagging beat is dropped, because it was written while one was
+  // pending.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restart_pending_q <= 1'b0;
@@ -388,7 +388,7 @@ module cpr_regs #(
   assign restart_request_o = restart_pending_q;
 
   // Monitor window and CLEAR
-  // The window register is outside the shadow set, so it is written even while an APPLY is pending.
+  // The window register is not shadowed, so it can be written while an APPLY is pending.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_q <= WindowWidth'(WindowReset);
