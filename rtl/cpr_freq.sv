@@ -1,12 +1,12 @@
 // Frequency derotation of both polarizations
 //
-// The accumulator holds the carrier phase of lane 0 of the next beat, and lane k adds k times the offset,
-// built from shifted copies of the offset so that the beat that switches it already gets its own ramp.
+// The accumulator holds the carrier phase of lane 0 of the next beat, and lane k adds k times the offset of
+// the same beat as a sum of shifted copies, so a beat that switches the offset gets its own ramp at once.
 // Each lane rounds its phase to a table index, looks up one sine and cosine pair for X and Y together, and
-// rotates both symbols with one complex multiply each. The frequency loop's updates wait in a queue and
-// each is added exactly K beats after the beat it was measured on, to the offset of the beat after that.
-// A restarted beat starts from a zero accumulator and the DELTA setting in use, empties the queue and drops
-// the updates still owed for the beats before it, which the estimator delivers in beat order.
+// rotates both symbols. Updates of the frequency loop wait in a queue, and each is added K beats after the
+// beat it was measured on, to the offset of the beat after that. A restarted beat starts from a zero
+// accumulator and the DELTA setting in use, empties the queue and drops the updates still owed for the beats
+// before it.
 module cpr_freq #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
@@ -101,8 +101,8 @@ module cpr_freq #(
   phase_t phase_q;
   phase_t phase_start;
 
-  // Sized to the whole pointer range so that no read can index past the end; the pointers wrap at
-  // Delay - 1, so the entries above it are never written and synthesis removes them
+  // The queue spans the whole pointer range so that no read can index past its end. The pointers wrap
+  // at Delay - 1, so the entries above it are never written and synthesis removes them.
   update_t queue_q[2**PointerWidth];
   pointer_t write_q;
   pointer_t read_q;
@@ -141,10 +141,9 @@ module cpr_freq #(
   assign unused_settings = ^settings_i;
 
   // Offset of the entering beat
-  // A switching beat that loads the offset is derotated with the shadow value as it enters. Otherwise the
-  // offset was prepared when the previous beat entered, so that no add sits in front of the ramp.
-  // A restart always loads the offset, whatever KEEP_DELTA says. It takes the DELTA setting in use, which
-  // the shadow register no longer holds once it has been written again.
+  // A beat that loads the offset takes the shadow value if it switches, and otherwise (a restart) our copy
+  // of the DELTA setting in use, because the shadow may have been written since. Other beats use the
+  // offset prepared when the previous beat entered, so that no add sits in front of the ramp.
   assign beat_enters = advance_i && info_i.valid;
   assign restart = info_i.valid && info_i.restart;
   assign restart_enters = advance_i && restart;
@@ -160,6 +159,7 @@ module cpr_freq #(
       setting_delta_q <= settings_i.delta;
     end
   end
+
   assign delta_step   = phase_t'(delta);
 
   // Updates owed by the estimator

@@ -1,10 +1,9 @@
 // Frequency error estimator and signal detector of the frequency loop
 //
-// Each beat's joint terms are multiplied by the conjugate of their predecessors and summed exactly into the
-// differential sum E, whose magnitude decides whether the beat carries signal. E is then normalized to 20
-// bits and a vectoring CORDIC takes its arg as a 16-bit angle, which the loop gain scales into the update of
-// the frequency offset. The flag leaves after three stages and the update after eleven. A restarted beat
-// pairs its lane 0 with zero.
+// Each joint term of a beat is multiplied by the conjugate of the one before it and the products are summed
+// exactly into the differential sum E, whose magnitude decides whether the beat carries signal. E is then
+// normalized to 20 bits and a vectoring CORDIC takes its arg as a 16-bit angle, which the loop gain scales
+// into the update of the frequency offset. A restarted beat pairs its lane 0 with zero.
 module cpr_freq_est #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
@@ -91,7 +90,7 @@ module cpr_freq_est #(
     return value[SumWidth-1] ? -magnitude_t'(value) : magnitude_t'(value);
   endfunction
 
-  // Bits of the larger magnitude above NormWidth - 1
+  // Bits of the larger magnitude above NormWidth - 1, taken from the OR of both magnitudes
   function automatic shift_t norm_shift(magnitude_t either);
     shift_t amount;
     amount = '0;
