@@ -1,11 +1,10 @@
 // Final derotation, slicer and output buffer
 //
-// Each symbol is turned back by its lane's phase estimate in three stages: sine and cosine, one complex
-// multiply, then saturation, the slip quadrant of its polarization, the slicer and the differential
-// decoder. The symbol settings switch at the tagged lane of the third stage, and a restarted beat decodes
-// its lane 0 against quadrant 0 in both polarizations. The finished beat goes into a
-// two-entry buffer towards the demapper. We ask for a stall whenever that buffer will be full at the end of
-// the cycle, so the stalled pipeline never offers a beat it cannot take.
+// Each symbol is turned back by the phase estimate of its lane in three stages, which look up sine and
+// cosine, do one complex multiply, and then saturate, apply the slip quadrant of the polarization, slice
+// and decode. A restarted beat decodes its lane 0 against quadrant 0 in both polarizations. The finished
+// beat goes into a two-entry buffer towards the demapper. We ask for a stall whenever that buffer will be
+// full at the end of the cycle, so the stalled pipeline never offers a beat it cannot take.
 module cpr_derot #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t,
@@ -72,6 +71,7 @@ module cpr_derot #(
       slice_threshold: SettingsReset.slice_threshold
   };
 
+  // Beat flags carried to the output
   typedef struct packed {
     logic slip;
     logic pilot_error_y;

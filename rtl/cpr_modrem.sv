@@ -2,9 +2,9 @@
 //
 // Every derotated symbol is squared, rounded to 13 bits and squared again, which takes the QPSK modulation
 // off. In 16QAM mode the power of the symbol sorts it into a ring, and we scale down the fourth power of an
-// outer symbol and drop that of a middle one. The X and Y terms of a lane are then added and negated, so that
-// a well derotated symbol gives a positive real term, shifted right by the U shift with rounding and
-// saturated to 12 bits. Symbol settings switch at the frame-start lane of the tagged beat.
+// outer symbol and drop that of a middle one. The X and Y terms of a lane are then added, negated so that a
+// well derotated symbol gives a positive real term, shifted right by the U shift with rounding and saturated
+// to 12 bits. Symbol settings switch at the frame-start lane of the tagged beat.
 module cpr_modrem #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type info_t = cpr_beat_pkg::info_t
@@ -129,7 +129,7 @@ module cpr_modrem #(
     return fourth;
   endfunction
 
-  // Ring weighting, the outer shift or nothing
+  // Ring weighting, outer shifted and middle dropped
   function automatic fourth_t weigh(fourth_t value, ring_t ring, outer_shift_t shift);
     if (ring.middle) begin
       return '0;
@@ -186,7 +186,7 @@ module cpr_modrem #(
   cplx_term_t [Lanes-1:0] term;
   cplx_term_t [Lanes-1:0] term_q;
 
-  // Only the U shift and the ring settings are used here
+  // Only the U shift and the 16QAM settings are used here
   assign unused_settings = ^settings_i;
 
   assign shadow_symbol = '{
@@ -259,7 +259,7 @@ module cpr_modrem #(
     end
   end
 
-  // The filter takes the estimator switch of the beat behind the output a cycle ahead
+  // Estimator switch of the next beat out, a cycle early for the first scan weight of the filter
   assign info_o = info_q[Stages-1];
   assign est_switch_next_o = est_switch_next_q;
 

@@ -32,9 +32,9 @@ module cpr_monitors #(
 
   localparam count_t CountMax = '1;
 
-  // The window sums cannot wrap. Soft components saturate to +-127, so one polarization adds at most
-  // 254^2 = 64516 to either sum and one judged pilot at most 129032. A window holds at most 2^W - 1 judged
-  // pilots before its closing beat and at most 3 in it, so with W = 15 a sum is at most
+  // The window sums cannot wrap. Soft components saturate to plus or minus 127, so one polarization adds
+  // at most 254^2 = 64516 to either sum and one judged pilot at most 129032. A window holds at most 2^W - 1
+  // judged pilots before its closing beat and at most 3 in it, so with W = 15 a sum is at most
   // 32770 * 129032 = 4228378640 < 2^32. The judged-pilot count stays below 2^15 + 3 for the same reason.
 
   logic unused_cfg;
