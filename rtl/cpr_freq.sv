@@ -141,9 +141,9 @@ module cpr_freq #(
   assign unused_settings = ^settings_i;
 
   // Offset of the entering beat
-  // A beat that loads the offset takes the shadow value if it switches, and otherwise (a restart) our copy
-  // of the DELTA setting in use, because the shadow may have been written since. Other beats use the
-  // offset prepared when the previous beat entered, so that no add sits in front of the ramp.
+  // A switching beat that loads the offset takes the shadow value, and a restart that does not switch takes
+  // our copy of the DELTA setting in use, because the shadow may have been written since. Other beats use
+  // the offset prepared when the previous beat entered, so that no add sits in front of the ramp.
   assign beat_enters = advance_i && info_i.valid;
   assign restart = info_i.valid && info_i.restart;
   assign restart_enters = advance_i && restart;
