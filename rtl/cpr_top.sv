@@ -2,8 +2,9 @@
 //
 // Each cycle the engine takes one beat of LANES X and LANES Y symbols, removes the frequency offset,
 // estimates the laser phase once for both polarizations with a look-ahead Wiener filter, resolves the
-// quadrant at pilots and hands the derotated symbols and their decisions to the demapper Latency advancing
-// cycles later. The whole pipeline advances together and stops only while the output buffer is full.
+// quadrant at pilots and hands the derotated symbols and their decisions to the demapper Latency cycles
+// later, counting the cycles in which the pipeline advances. The whole pipeline advances together and stops
+// only while the output buffer is full.
 module cpr_top #(
     parameter cpr_pkg::cpr_cfg_t CFG = cpr_pkg::CPR_CFG_DEFAULT,
     parameter type in_beat_t = cpr_beat_pkg::in_beat_t,
