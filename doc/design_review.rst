@@ -1,9 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, and again later, by reviewers who had no part in it and who
-had only the requirements and the plan. Each finding below is a concrete failing case that held for the plan.
-The plan was changed for every one of them, and the table names the test or run that covers the fix.
+The plan was reviewed before any RTL was written, by reviewers who had no part in it and who had only the
+requirements and the plan. The second and third reviews covered later changes to the plan in the same way,
+and the last section covers the changes that reached the RTL without a review of their own. Each finding is a
+concrete failing case. The design was changed for each of them unless the table gives the reason for none, and
+the last column names the test or run that covers it.
 
 Plan review
 -----------
@@ -19,12 +21,13 @@ Plan review
      - Covered by
    * - 1
      - The equalizer settles Y a quarter turn from X. The fourth power cannot see it, and with one joint
-       quadrant Y stays wrong for ever.
+       quadrant Y stays wrong forever.
      - high
      - A slip quadrant per polarization, applied after the final multiply by swapping and negating. A
        polarization alone is corrected when the same rotation is seen at two consecutive pilots.
      - Unit test of the slip corrector (``tb_cpr_unwrap``) and the ``target_pol_*`` cases. Three of the
-       twelve offsets are corrected one or two pilots late (a listed known issue, see entry 9).
+       twelve offsets were corrected one or two pilots late until the judgement of entries 14 and 15
+       replaced the agreement test of entry 9.
    * - 2
      - At Q = 9 dB a QPSK pilot is wrong about once in 200, so a rule that needs both polarizations to agree
        misses about 1 percent of real slips at the first pilot.
@@ -74,7 +77,8 @@ Plan review
      - high
      - A stage may be one fused multiply-add, one wide add or two CORDIC iterations. The filter takes 16
        cycles and the engine 38.
-     - Latency checked by ``noise_free_qpsk``. Timing at 360 MHz is for the first synthesis run.
+     - Latency checked by ``noise_free_qpsk``. Timing at 360 MHz by ``make synth``, where the filter still
+       misses the clock with ideal clocks and no buffer repair (a listed known issue).
 
 Second review
 -------------
@@ -159,13 +163,17 @@ cycles.
      - medium
      - None. One pilot cannot always tell the two events apart, and a larger margin would miss common slips.
        The specification states the limit of 2 percent.
-     - ``test_pilot_judgement_single_polarization_monte_carlo`` and the ``target_offsets_*`` cases.
+     - ``test_pilot_judgement_single_polarization_monte_carlo`` and the ``target_offsets_*`` cases. In
+       ``target_offsets_mid_p64`` 2 of 84 offsets (2.4 percent) move the other polarization, a listed known
+       issue, because 84 offsets cannot tell the rule's 1.9 percent from the limit.
    * - 16
      - With 18-bit coefficients the filter is 1.6 output LSB from the direct form at β = 255/256 with a
        constant full-scale U, whatever the guard bits, because of the table's rounding.
      - medium
      - 20-bit coefficients (``BETA`` bits 19:0) and six guard bits.
-     - ``test_filter_within_one_lsb_of_direct_form``, whose grid now includes constant full-scale U.
+     - ``test_filter_within_one_lsb_of_direct_form``, whose grid now includes constant full-scale U. It
+       checks the 48-lane build only. The 12-lane build is 1.55 LSB off in the same case, because its loop
+       gain 1/(1 - β^12) is about 22 (a listed known issue).
    * - 17
      - A RESTART and an APPLY that changes the U shift land on one beat, and both the cleared state and the
        rescaled copy claim the start of the beat loop.
@@ -200,3 +208,112 @@ cycles.
      - low
      - The rate is stated in the specification.
      - ``test_pilot_judgement_single_polarization_monte_carlo`` prints it.
+
+Review after the RTL
+--------------------
+
+The changes below reached the RTL without a review of their own, so they were reviewed after their RTL had
+landed, on the RTL of release 1.0. Concrete cases were worked through the design text, and the RTL and the
+tests were read to check each one. An entry with severity "none" records a case that was tried and held.
+The filter's unit testbench and the top-level cases ``frame_starts``, ``lag_sweep``,
+``restart_on_shift_switch``, ``restart_mid_traffic``, ``freq_loop_gaps_a`` and ``monitors`` were run on this
+RTL and passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - The frequency error estimator is a unit of its own beside the filter. With beats back to back and the
+       loop on, beat m leaves modulation removal 6 cycles after it entered the derotator, and its update
+       leaves the estimator 11 cycles later. It is first needed 18 cycles after beat m, when beat m + 18
+       enters and forms the offset of beat m + 19, so it is a cycle early. Gaps only make it wait longer in
+       the queue. No failure found.
+     - none
+     - None needed.
+     - The assertion ``a_loop_update_in_time`` of ``cpr_top``, ``tb_cpr_freq_est``,
+       ``freq_loop_gaps_a`` (no gaps), ``freq_loop_backpressure`` and
+       ``test_freq_loop_update_lands_k_plus_one_beats_later``.
+   * - 24
+     - The monitors are a unit of their own, and the mean squared phase error is given as two window sums
+       that software divides. At the largest window (W = 15) with every pilot component saturated at 127, a
+       window closes in the beat that brings its count to 2^15 and holds at most 32,770 judged pilots, each
+       adding at most 2 * 254^2 = 129,032. A sum then reaches 4,228,378,640, below 2^32, so it cannot wrap.
+       No failure found.
+     - none
+     - None needed.
+     - ``monitors``, ``tb_cpr_monitors``, ``test_monitor_window_clear_and_saturation`` and the assertion
+       ``a_window_sums_no_wrap``.
+   * - 25
+     - The signal test compares ``|Er| + |Ei|`` of the differential sum with the threshold, not the magnitude of
+       E, so the threshold moves by up to 3 dB with the angle of E. A noise-free QPSK beat at amplitude 45
+       and the reset U shift has U = 500 in every lane and ``|E|`` = 48 * 500^2, near 2^23.5, against 2^16 for the
+       reset threshold, so signal and loss of signal lie much more than 3 dB apart. No failure found.
+     - none
+     - None needed.
+     - ``all_zero``, ``freq_loop_zero_input``, ``test_zero_input_holds_delta_and_counts_no_slip`` and
+       ``test_status_signal_readback``.
+   * - 26
+     - RESTART was added. Cases tried on the RTL: an update of an earlier beat that reaches the derotator in
+       the cycle the restart beat enters is dropped, and so is every later one, while the restart beat's own
+       update is first used K + 1 beats later. A restart that also switches the estimator settings loads the
+       new DELTA and starts the filter from 0 (entry 17). The beat before the restart beat is finished
+       without look-ahead. An APPLY that is pending but not tagged is tagged to the restart beat, as for an
+       unsynchronized engine. No failure found.
+     - none
+     - None needed.
+     - ``restart_mid_traffic``, ``restart_on_shift_switch``, ``test_restart_equals_a_fresh_start``,
+       ``test_restart_with_apply_loads_delta_despite_keep_delta`` and
+       ``test_restart_pending_status_and_second_write``.
+   * - 27
+     - An estimator switch loads Δ from ``DELTA`` unless ``KEEP_DELTA`` is 1, and ``KEEP_DELTA`` resets to 0.
+       With the loop locked at 0.05 turn per symbol and ``DELTA`` left at 0, an APPLY that changes only
+       ``MODE`` also switches the estimator group, so Δ returns to 0 at that beat and the loop has to pull in
+       again (about 40/μ beats, 1,280 at μ = 2^-5), and the phase estimate is unusable meanwhile. The updates of the 18
+       beats before the switch are still added to the loaded value, so a load during pull-in does not land
+       exactly on ``DELTA``.
+     - low
+     - None in the RTL, which does what the interface specifies. The interface does not yet tell software to
+       set ``KEEP_DELTA`` before an APPLY while the loop runs.
+     - ``freq_loop_edge`` and ``freq_loop_gaps_a``, which switch with ``KEEP_DELTA`` 0 and 1.
+   * - 28
+     - The plan allowed one frame-start bit a beat, and the engine acts on the lowest one. In
+       ``frame_starts`` a beat that starts a frame at lane 3 also marks lane 30, and one that starts at lane
+       0 also marks lane 47. Only lanes 3 and 0 restart the pilot count. No failure found.
+     - none
+     - None needed.
+     - ``frame_starts`` and ``tb_cpr_ingress``.
+   * - 29
+     - The filter registers the first scan weight b[1] a cycle ahead, from modulation removal's early switch
+       flag. Cases tried: a beat right behind the switching beat has its weight registered at the edge where
+       the active set flips, and takes it from the register port, because the select also looks at the
+       switching beat at the filter input. With a bubble in between, the follower takes the new active set.
+       Under a stall the flag and the register hold together. A shadow write between APPLY and the switch is
+       refused, so the register port holds still. No failure found. The one-hot selects of modulation
+       removal that came with this change were taken out again and leave nothing behind.
+     - none
+     - None needed.
+     - ``tb_cpr_wiener``, the assertions ``a_first_power_of_beat`` of the filter and
+       ``a_shadow_stable_while_pending`` of the registers, ``lag_sweep``, ``mode_switch`` and
+       ``restart_on_shift_switch``.
+   * - 30
+     - The output beat's flags, pilot mask and frame-start vector are held at 0 while ``out_valid_o`` is low.
+       After release with every flip-flop at X, the gate is driven by the output buffer's occupancy, which is
+       reset, so the flags are known. While a beat waits for ``out_ready_i`` they come unchanged from the head
+       register and stay stable. No failure found.
+     - none
+     - None needed.
+     - The top-level testbench's check of the control outputs after release, the six cases of ``make gls``,
+       ``wait_valid_sink`` and ``backpressure_random``.
+   * - 31
+     - ``ID`` now reads 0x4350_5210, the block "CPR" in bits 31:8, major revision 1 and minor revision 0. The
+       fields of the interface give exactly this value, and the RTL, the model, the register header and the
+       tests agree on it. No failure found.
+     - none
+     - None needed.
+     - ``apply_rules`` and ``tb_cpr_regs``.
