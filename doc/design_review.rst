@@ -2,10 +2,10 @@ Design review
 =============
 
 The plan was reviewed before any RTL was written, by reviewers who had no part in it and who had only the
-requirements and the plan. The second and third reviews covered later changes to the plan in the same way,
-and the last section covers the changes that reached the RTL without a review of their own. Each finding is a
-concrete failing case. The design was changed for each of them unless the table gives the reason for none, and
-the last column names the test or run that covers it.
+requirements and the plan. The second and third reviews covered later changes to the plan in the same way.
+The last section covers the changes that reached the RTL without a review of their own, and it also lists the
+cases that were tried there and held. For every failing case the design was changed unless the table gives
+the reason for none, and the last column names the test or run that covers it.
 
 Plan review
 -----------
@@ -212,12 +212,11 @@ cycles.
 Review after the RTL
 --------------------
 
-The changes below reached the RTL without a review of their own, so they were reviewed after their RTL had
-landed, on the RTL of release 1.0. Concrete cases were worked through the design text, and the RTL and the
-tests were read to check each one. An entry with severity "none" records a case that was tried and held.
-The filter's unit testbench and the top-level cases ``frame_starts``, ``lag_sweep``,
-``restart_on_shift_switch``, ``restart_mid_traffic``, ``freq_loop_gaps_a`` and ``monitors`` were run on this
-RTL and passed.
+These changes were reviewed after their RTL had landed, on the RTL of release 1.0. Concrete cases were worked
+through the design text and checked against the RTL and the tests. An entry with severity "none" records a
+case that was tried and held. The filter's unit testbench and the top-level cases ``frame_starts``,
+``lag_sweep``, ``restart_on_shift_switch``, ``restart_mid_traffic``, ``freq_loop_gaps_a`` and ``monitors``
+were run on this RTL and passed.
 
 .. list-table::
    :header-rows: 1
@@ -250,10 +249,11 @@ RTL and passed.
      - ``monitors``, ``tb_cpr_monitors``, ``test_monitor_window_clear_and_saturation`` and the assertion
        ``a_window_sums_no_wrap``.
    * - 25
-     - The signal test compares ``|Er| + |Ei|`` of the differential sum with the threshold, not the magnitude of
-       E, so the threshold moves by up to 3 dB with the angle of E. A noise-free QPSK beat at amplitude 45
-       and the reset U shift has U = 500 in every lane and ``|E|`` = 48 * 500^2, near 2^23.5, against 2^16 for the
-       reset threshold, so signal and loss of signal lie much more than 3 dB apart. No failure found.
+     - The signal test compares ``|Er| + |Ei|`` of the differential sum with the threshold, not the
+       magnitude of E, so the threshold moves by up to 3 dB with the angle of E. A noise-free QPSK beat at
+       amplitude 45 and the reset U shift has U = 500 in every lane and ``|E|`` = 48 * 500^2, near 2^23.5,
+       against 2^16 for the reset threshold, so signal and loss of signal lie much more than 3 dB apart. No
+       failure found.
      - none
      - None needed.
      - ``all_zero``, ``freq_loop_zero_input``, ``test_zero_input_holds_delta_and_counts_no_slip`` and
@@ -273,10 +273,10 @@ RTL and passed.
    * - 27
      - An estimator switch loads Δ from ``DELTA`` unless ``KEEP_DELTA`` is 1, and ``KEEP_DELTA`` resets to 0.
        With the loop locked at 0.05 turn per symbol and ``DELTA`` left at 0, an APPLY that changes only
-       ``MODE`` also switches the estimator group, so Δ returns to 0 at that beat and the loop has to pull in
-       again (about 40/μ beats, 1,280 at μ = 2^-5), and the phase estimate is unusable meanwhile. The updates of the 18
-       beats before the switch are still added to the loaded value, so a load during pull-in does not land
-       exactly on ``DELTA``.
+       ``MODE`` also switches the estimator group. Δ then returns to 0 at that beat, and the loop has to pull
+       in again (about 40/μ beats, 1,280 at μ = 2^-5) while the phase estimate is unusable. The updates of
+       the 18 beats before the switch are still added to the loaded value, so a load during pull-in does not
+       land exactly on ``DELTA``.
      - low
      - None in the RTL, which does what the interface specifies. The interface does not yet tell software to
        set ``KEEP_DELTA`` before an APPLY while the loop runs.
