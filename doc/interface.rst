@@ -305,6 +305,10 @@ Bits  Field      Reset Description
 31:9  reserved
 ===== ========== ===== =====================================================================
 
+Every APPLY switches the estimator settings too, so with ``KEEP_DELTA`` at its reset value an APPLY made only
+to change ``MODE`` reloads Δ from ``DELTA`` and the loop has to pull in again. While the loop runs, software
+should therefore set ``KEEP_DELTA`` before any APPLY that is not meant to move Δ.
+
 ``QAM`` (symbol settings):
 
 ===== ============== ===== ==================================================================
