@@ -1,4 +1,4 @@
-// Functional cover points of the test plan, seen at the ports of cpr_top
+// Functional cover points at the ports of cpr_top
 module cpr_tb_cover #(
     parameter type in_beat_t = logic,
     parameter type out_beat_t = logic,

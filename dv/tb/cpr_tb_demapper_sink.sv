@@ -15,8 +15,8 @@ module cpr_tb_demapper_sink (
 
   import cpr_tb_pkg::*;
 
-  // Gap stall bursts: ready is held low until the pipeline has stopped in a few idle input cycles
-  // or the burst runs too long because nothing was coming out
+  // In a gap stall burst, ready is held low until the pipeline has stopped in a few idle input cycles,
+  // or until the burst runs too long because nothing is coming out
   localparam int unsigned GapHitsMax = 4;
   localparam int unsigned HoldCyclesMax = 48;
   localparam int unsigned RunCyclesMax = 16;
