@@ -193,7 +193,7 @@ module tb_cpr_derot;
     end
   endtask
 
-  // Reference of the timing: item index per stage register, -1 for a bubble
+  // Timing reference, the item index per stage register or -1 for a bubble
   int pipe[Stages];
 
   // Inputs, from an item or from noise
@@ -205,8 +205,8 @@ module tb_cpr_derot;
     return item;
   endfunction
 
-  // The shadow settings hold still while a switching beat is between the input and the third stage, and
-  // are noise otherwise, so that a read at any other time shows up as a mismatch.
+  // We hold the shadow settings still only while a switching beat is between the input and the third
+  // stage, and drive noise otherwise, so that a read at any other time shows up as a mismatch.
   function automatic settings_t shadow_settings(input item_t item, input logic from_stimulus);
     settings_t value;
     switch_t held;
@@ -262,7 +262,7 @@ module tb_cpr_derot;
     settings = shadow_settings(item, from_stimulus);
   endtask
 
-  // Reference of the timing: beats advance through Stages registers and enter the buffer
+  // Timing reference, in which beats advance through Stages registers and enter the buffer
   int buffer[$];
   int offered = -1;
   int next_item = 0;
@@ -415,7 +415,7 @@ module tb_cpr_derot;
         ready_percent = (sink == SinkAlways) ? 100 : 10 + $urandom_range(8) * 10;
       end
 
-      // Source: an item in an advancing cycle, noise that must not be taken otherwise
+      // Source, an item in an advancing cycle and otherwise noise that must not be taken
       if (advance && next_item < int'(stimulus_count) && $urandom_range(99) >= bubble_percent) begin
         drive(stimulus[next_item], 1'b1, 1'b1);
         offered = next_item++;

@@ -1,5 +1,4 @@
-// Ingress unit testbench: directed pilot, apply and restart cases, then a random run against a per-symbol
-// model
+// Unit testbench of cpr_ingress against a per-symbol model
 `include "cpr_typedef.svh"
 
 module tb_cpr_ingress #(
@@ -43,7 +42,7 @@ module tb_cpr_ingress #(
   int tags = 0;
   int restarts = 0;
   int three_pilot_beats = 0;
-  // cycles until the emulated register file takes another APPLY
+  // Cycles until the emulated register file takes another APPLY
   int apply_busy = 0;
 
   // Model state, one symbol at a time
@@ -329,7 +328,7 @@ module tb_cpr_ingress #(
   endtask
 
   task automatic directed_full();
-    // Unsynchronized: no pilots, the first beat is never near
+    // No pilots while unsynchronized, and the first beat is never near
     beat_step();
     if (info.near_tag !== 1'b0 || info.sync !== 1'b0) fail("first beat near or synced");
     expect_pilots();
@@ -358,7 +357,7 @@ module tb_cpr_ingress #(
     beat_step();
     expect_pilots(24, entry_a(2));
 
-    // Two frame starts: only lane 10 acts
+    // Two frame starts, of which only lane 10 acts
     beat_step(10, 30);
     expect_pilots(8, entry_a(3), 10, entry_a(0), 42, entry_a(1));
     beat_step();

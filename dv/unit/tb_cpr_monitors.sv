@@ -1,4 +1,4 @@
-// Monitor unit testbench: saturation, window closing, W = 0 and 15, CLEAR and restart against beats
+// Unit testbench of cpr_monitors against a reference in unbounded integers
 module tb_cpr_monitors;
 
   import cpr_pkg::*;
@@ -28,7 +28,7 @@ module tb_cpr_monitors;
   sum_t mspe_num;
   sum_t mspe_den;
 
-  // Reference, written from the interface document with unbounded integers
+  // Reference
   longint unsigned ref_slips;
   longint unsigned ref_errors;
   longint unsigned ref_open_pilots;
@@ -215,7 +215,7 @@ module tb_cpr_monitors;
     clear_all();
     cycle(1'b1, 3, 3, 6, .where("after clear"));
     expect_values(3, 6, 0, 0, 0, "counting again after CLEAR");
-    // the slip counter saturates through its carry as well
+    // The slip counter saturates through its carry as well
     clear_all();
     for (int i = 0; i < 21845; i++) cycle(1'b1, 3, 3, 0, .where("slips"));
     expect_values(65535, 0, 32769, 0, 0, "slips at 3 x 21845");
@@ -245,7 +245,7 @@ module tb_cpr_monitors;
     cycle(1'b1, 1, 0, 0, 2, 2, .where("w2 g"));
     expect_values(1, 3, 4, 3, 3, "three then one");
 
-    // W = 0: every beat with a judged pilot closes, an empty beat never does
+    // With W = 0 every beat with a judged pilot closes, and an empty beat never does
     set_window(0);
     cycle(1'b1, 0, 0, 0, 0, 0, .where("w0 empty"));
     expect_values(1, 3, 4, 3, 3, "W = 0, empty beat");
@@ -258,7 +258,7 @@ module tb_cpr_monitors;
     cycle(1'b1, 2, 0, 0, 0, 0, .where("w0 zero sums"));
     expect_values(1, 3, 2, 0, 0, "W = 0, zero sums");
 
-    // W = 1 after W = 0: the restart drops nothing that was closed
+    // W = 1 after W = 0, whose restart drops nothing that was closed
     set_window(1);
     expect_values(1, 3, 2, 0, 0, "window write keeps the closed values");
     cycle(1'b1, 1, 0, 0, 4, 4, .where("w1 a"));
@@ -267,7 +267,7 @@ module tb_cpr_monitors;
     expect_values(1, 3, 2, 8, 8, "W = 1, two pilots");
   endtask
 
-  // W = 15 with the largest residuals: the sums stay within 32 bits
+  // W = 15 with the largest residuals, whose sums stay within 32 bits
   task automatic largest_window();
     longint unsigned beat_max;
     beat_max = 3 * PilotResidualMax;
@@ -291,10 +291,10 @@ module tb_cpr_monitors;
     cycle(1'b1, 3, 2, 3, 70, 80, .where("close before clear"));
     expect_values(3, 4, 6, 120, 140, "closed before the CLEAR");
     cycle(1'b1, 3, 0, 0, 1, 2, .where("open before clear"));
-    // this beat would close the window
+    // This beat would close the window
     cycle(1'b1, 3, 2, 4, 10, 20, .clear_now(1'b1), .where("clear with a closing beat"));
     expect_values(0, 0, 0, 0, 0, "CLEAR with a closing beat");
-    // the window in progress is empty too: four fresh pilots are needed
+    // The window in progress is empty too, so four fresh pilots are needed
     cycle(1'b1, 3, 0, 0, 3, 3, .where("after clear a"));
     expect_values(0, 0, 0, 0, 0, "three pilots after CLEAR");
     cycle(1'b1, 1, 0, 0, 1, 1, .where("after clear b"));
@@ -316,7 +316,7 @@ module tb_cpr_monitors;
     cycle(1'b1, 1, 0, 0, 1, 1, .where("r e"));
     expect_values(1, 2, 4, 8, 8, "window of the pilots after the restart");
 
-    // A restart with a beat that does not close: the beat is counted, its pilots leave with the window
+    // A restart with a beat that does not close counts the beat, and its pilots leave with the window
     cycle(1'b1, 2, 1, 1, 6, 6, .restart_now(1'b1), .where("restart with a beat"));
     expect_values(2, 3, 4, 8, 8, "restart with an open beat");
     cycle(1'b1, 3, 0, 0, 2, 2, .where("r f"));
@@ -324,7 +324,7 @@ module tb_cpr_monitors;
     cycle(1'b1, 1, 0, 0, 2, 2, .where("r g"));
     expect_values(2, 3, 4, 4, 4, "four pilots after that restart");
 
-    // A restart with a closing beat: the window closes, and the next one starts empty
+    // A restart with a closing beat closes the window, and the next one starts empty
     cycle(1'b1, 3, 0, 0, 3, 3, .where("r h"));
     cycle(1'b1, 2, 0, 1, 4, 4, .restart_now(1'b1), .where("restart with a closing beat"));
     expect_values(2, 4, 5, 7, 7, "restart with a closing beat");
@@ -356,7 +356,7 @@ module tb_cpr_monitors;
     largest_window();
     clear_and_restart();
     random_run(20000);
-    // a reset in the middle returns every value to zero
+    // A reset in the middle returns every value to zero
     cycle(1'b1, 3, 3, 6, 9, 9, .where("before reset"));
     rst_n = 1'b0;
     reference_reset();

@@ -1,4 +1,4 @@
-// Register file unit testbench: map, reset values, strobes, error responses, APPLY, RESTART and monitors
+// Unit testbench of cpr_regs
 module tb_cpr_regs #(
     parameter int unsigned Lanes = 48
 );
@@ -34,7 +34,7 @@ module tb_cpr_regs #(
   localparam addr_t AddrMspePilots = 'h050;
   localparam addr_t AddrDeltaNow = 'h054;
 
-  // Writable bits and reset values of the interface document
+  // Writable bits and reset values
   localparam logic [31:0] MaskMode = 32'h0000_0013;
   localparam logic [31:0] MaskEst = 32'h0000_0f1f;
   localparam logic [31:0] MaskDelta = 32'h003f_ffff;
@@ -605,7 +605,7 @@ module tb_cpr_regs #(
     read_expect(AddrSignal, 32'h0000_4444);
     write_expect(AddrCtrl, 32'h0, 1'b0);
     read_expect(AddrStatus, StatusPendingTagged);
-    // without PSTRB[0] the action bits do nothing
+    // Without PSTRB[0] the action bits do nothing
     write_expect(AddrCtrl, Cancel, 1'b0, 4'b1110);
     read_expect(AddrStatus, StatusPendingTagged);
     pulse_done();
@@ -714,7 +714,7 @@ module tb_cpr_regs #(
     delta = '0;
   endtask
 
-  // MSPE_WINDOW: 4-bit W, strobes, a pulse on every write, no shadowing
+  // MSPE_WINDOW holds a 4-bit W with strobes, is not shadowed and pulses on every write
   task automatic window_register();
     int pulses;
     pulses = window_pulses;
@@ -727,7 +727,7 @@ module tb_cpr_regs #(
     write_expect(AddrMspeWindow, 32'hffff_fff0, 1'b0);
     read_expect(AddrMspeWindow, 32'h0);
     if (mspe_window !== 4'd0) fail("window 0");
-    // a write that keeps the value still restarts the window
+    // A write that keeps the value still restarts the window
     write_expect(AddrMspeWindow, 32'h0, 1'b0);
     if (window_pulses != pulses + 3) fail("no pulse on an unchanging MSPE_WINDOW write");
     write_expect(AddrMspeWindow, 32'h0000_0005, 1'b0, 4'b1110);
@@ -750,7 +750,7 @@ module tb_cpr_regs #(
     read_expect(AddrMspeWindow, 32'h0000_0007);
     if (mspe_window !== 4'd7) fail("window changed by a write elsewhere");
 
-    // Not shadowed: written while an APPLY is pending and after it is tagged
+    // Written while an APPLY is pending and after it is tagged
     write_expect(AddrCtrl, Apply, 1'b0);
     write_expect(AddrMspeWindow, 32'h0000_0003, 1'b0);
     read_expect(AddrMspeWindow, 32'h0000_0003);
@@ -765,7 +765,8 @@ module tb_cpr_regs #(
     write_expect(AddrMspeWindow, ResetWindow, 1'b0);
   endtask
 
-  // RESTART: pending until tagged, a repeat while pending is dropped, independent of APPLY and CANCEL
+  // A RESTART is pending until tagged, a repeat while pending is dropped, and APPLY and CANCEL do not
+  // affect it
   task automatic restart_rules();
     int clears;
     clears = clear_pulses;
@@ -820,18 +821,18 @@ module tb_cpr_regs #(
     if (apply_request !== 1'b0) fail("RESTART with CANCEL kept the APPLY");
     pulse_restart_tagged();
 
-    // With APPLY and CANCEL: a CANCEL and a RESTART
+    // With APPLY and CANCEL, a CANCEL and a RESTART
     write_expect(AddrCtrl, Restart | Apply | Cancel, 1'b0);
     read_expect(AddrStatus, StatusRestart);
     if (apply_request !== 1'b0) fail("RESTART with APPLY and CANCEL started an APPLY");
     pulse_restart_tagged();
 
-    // With a refused CANCEL: PSLVERR for the CANCEL, and the RESTART still acts
+    // With a refused CANCEL, PSLVERR for the CANCEL and the RESTART still acts
     write_expect(AddrCtrl, Apply, 1'b0);
     pulse_tagged();
     write_expect(AddrCtrl, Restart | Cancel, 1'b1);
     read_expect(AddrStatus, StatusRestart | StatusPendingTagged);
-    // the apply and the restart finish in either order
+    // The apply and the restart finish in either order
     pulse_done();
     read_expect(AddrStatus, StatusRestart);
     pulse_restart_tagged();
@@ -849,7 +850,7 @@ module tb_cpr_regs #(
     write_expect(AddrCtrl, Restart, 1'b0);
     write_expect(AddrCtrl, Apply, 1'b0);
     read_expect(AddrStatus, StatusRestart | StatusPending);
-    // both tagged by the same beat
+    // Both tagged by the same beat
     apply_tagged   = 1'b1;
     restart_tagged = 1'b1;
     @(posedge clk);
@@ -871,7 +872,7 @@ module tb_cpr_regs #(
     if (clear_pulses != clears) fail("RESTART pulsed CLEAR");
   endtask
 
-  // CLEAR: one pulse per CTRL write with CLEAR and PSTRB[0], and nothing else
+  // One CLEAR pulse per CTRL write with CLEAR and PSTRB[0], and nothing else
   task automatic clear_rules();
     int pulses;
     pulses = clear_pulses;

@@ -53,7 +53,7 @@ module tb_cpr_wiener;
       .estimate_o       (estimate)
   );
 
-  // Sideband reference: the beat leaves exactly Stages advancing cycles after it entered
+  // Sideband reference, as a beat leaves Stages advancing cycles after it entered
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expected_valid <= '0;
