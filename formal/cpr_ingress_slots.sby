@@ -1,5 +1,4 @@
 # Pilot slots leave the ingress packed, in lane order and matching the pilot mask, at the full 48 lanes
-# prove: unbounded (PDR). cover: a beat with every slot in use, depth 12.
 [tasks]
 prove
 cover

@@ -1,6 +1,4 @@
 # Quadrants move only at pilot lanes, once per pilot, with the slip flag set exactly on a move
-# prove: unbounded (PDR) at 12 lanes, the layout build. prove_full: the same at the full 48 lanes.
-# cover: reachability of the moves at 12 lanes, depth 12.
 [tasks]
 prove lanes_12
 prove_full lanes_48

@@ -1,8 +1,4 @@
 // Pilot judgement with free inputs, for the proof that quadrants move only at pilots
-//
-// The checks read the quadrants in stream order, lane 0 to the last lane of each beat and on into the next,
-// and require every change of a quadrant to sit at a lane that holds a valid pilot slot. A lane holds at
-// most one slot, so a quadrant moves at most once per pilot.
 module cpr_slip_fv
   import cpr_pkg::*;
 #(
@@ -116,7 +112,9 @@ module cpr_slip_fv
     quadrant_y_q <= quadrant_y;
   end
 
-  // Moves in stream order
+  // Moves in stream order, from lane 0 to the last lane and on into the next beat. Every move must sit at
+  // a lane with a valid pilot slot, and a lane holds at most one slot, so a quadrant moves at most once
+  // per pilot.
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
       moved_x[k] = quadrant_x[k] != (k == 0 ? last_x_q : quadrant_x[k-1]);

@@ -1,5 +1,4 @@
-# Lane order, nothing lost or duplicated, and progress through the stream skeleton at 4 lanes and a delay
-# of 3 stages. prove: unbounded (PDR). cover: the delivery bound and a full-buffer stall are reached, depth 20.
+# Lane order, nothing lost or duplicated, and progress through the stream skeleton
 [tasks]
 prove
 cover

@@ -1,8 +1,4 @@
-// Stream skeleton for the order and progress proofs
-//
-// The ingress register, a plain delay of Depth stages and the two-entry output buffer advance together
-// under the registered stall of the top level. Every accepted beat carries its sequence number and every
-// lane its own index, and the checks below follow each beat from acceptance to delivery.
+// Stream skeleton of ingress register, delay and output buffer, for the order and progress proofs
 `include "cpr_typedef.svh"
 
 module cpr_stream_order_fv #(
@@ -22,7 +18,7 @@ module cpr_stream_order_fv #(
 
   localparam cpr_cfg_t Cfg = '{lanes: Lanes, d_max: 16, gap_slack: 2, k_delay: 18};
 
-  // Beats held at most: the ingress register, the delay and the buffer
+  // Beats held at most by the ingress register, the delay and the buffer
   localparam int unsigned Capacity = Depth + 3;
   localparam int unsigned SequenceWidth = 4;
   // Longest run of cycles with a beat in flight, out_ready_i high and nothing delivered
@@ -63,7 +59,7 @@ module cpr_stream_order_fv #(
   logic ready_seen_q;
   logic beat_ok;
 
-  // Tagged source
+  // Source, tagged with the sequence number of the beat and the index of each lane
   always_comb begin
     in_beat.frame_start = frame_start_i;
     for (int k = 0; k < Lanes; k++) begin

@@ -1,12 +1,4 @@
-# Stream order, latency and progress at the ports of the 12-lane top, cpr_top_layout, reading registers only
-# prove: unbounded (PDR), reset and release, in_ready after out_ready, a shown beat held until delivered.
-# bmc: bounded, depth 54, one-hot marks: exactly once, in order, lanes in place, shown in the 38th
-# advancing cycle, delivered within 39 cycles of out_ready held high.
-# bmc_counts: bounded, depth 54, counted watch: the n-th delivered beat is the n-th accepted one, nothing is
-# delivered beyond the accepted count, at most 40 in flight, a delivery within 38 cycles of out_ready held high.
-# Depth 54 leaves 10 cycles of input gaps and stalls around the 4 cycles of reset and release, the 38 of
-# latency and the 2 of the output buffer.
-# cover: the bounds and the watched deliveries are reached, depth 50.
+# Stream order, latency and progress at the ports of the 12-lane top, reading registers only
 [tasks]
 prove control
 bmc marks
@@ -17,6 +9,8 @@ cover
 prove: mode prove
 prove: timeout 600
 bmc: mode bmc
+# Depth 54 leaves 10 cycles for input gaps and stalls beside the 4 cycles of reset and release, the 38 of
+# latency and the 2 of the output buffer
 bmc: depth 54
 bmc: timeout 840
 bmc_counts: mode bmc

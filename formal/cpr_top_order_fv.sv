@@ -1,11 +1,4 @@
 // Stream order, delivery and progress at the ports of the 12-lane top
-//
-// The frame-start vector rides through the engine unchanged, so we tag beats with it and leave the symbols
-// free. Two tagging schemes share the harness. With the marks, two watched beats carry a one-hot vector in
-// their own lanes and no other beat sets those lanes. The first one must be shown in the L-th cycle that
-// advances the pipeline after its acceptance, and the second one only after the first was delivered. With
-// the counts, the beat at index watch_i among the accepted beats carries tag_i and no other does, and the
-// beat delivered at that index must carry it. The register port only reads.
 module cpr_top_order_fv
   import cpr_pkg::*;
 #(
@@ -35,7 +28,7 @@ module cpr_top_order_fv
 
   localparam int unsigned Lanes = CPR_CFG_LAYOUT.lanes;
 
-  // The specification's fixed latency and the two-entry output buffer
+  // Fixed latency and the two-entry output buffer
   localparam int unsigned FixedLatency = 38;
   localparam int unsigned BufferDepth = 2;
   localparam int unsigned Capacity = FixedLatency + BufferDepth;
@@ -105,6 +98,8 @@ module cpr_top_order_fv
 
   assign pready_o = apb_resp.pready;
 
+  // The frame-start vector rides through the engine unchanged, so we tag beats with it and leave the
+  // symbols free. Two tagging schemes, the marks and the counts, share the harness.
   always_comb begin
     in_beat.frame_start = frame_start_i;
     in_beat.x = x_i;
@@ -154,7 +149,8 @@ module cpr_top_order_fv
     end
   end
 
-  // Marks of the two watched beats
+  // Marks of the two watched beats, each a one-hot vector in its own lane that no other beat sets. The
+  // second may be shown only after the first was delivered.
   assign first_mark = lanes_t'(1) << first_lane_i;
   assign second_mark = lanes_t'(1) << second_lane_i;
   assign take_first = accept && !first_sent_q && pick_first_i;
@@ -191,7 +187,8 @@ module cpr_top_order_fv
     end
   end
 
-  // Beats accepted and delivered, which wrap and so repeat the watch every 2^CountWidth beats
+  // Beats accepted and delivered, which wrap and so repeat the watch every 2^CountWidth beats. The
+  // accepted beat at index watch_i alone carries tag_i, and the beat delivered at that index must carry it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_count_q <= '0;
