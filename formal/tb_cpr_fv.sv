@@ -126,7 +126,6 @@ module tb_cpr_fv;
       .pready_o(pready)
   );
 
-  // The clock starts after reset is asserted, so that every flop sees the edge of rst_n
   cpr_ingress_slots_fv #(
       .Lanes(IngressLanes)
   ) u_ingress (
@@ -140,6 +139,7 @@ module tb_cpr_fv;
       .pilot_table_i(pilot_table)
   );
 
+  // The clock starts after reset is asserted, so that every flop sees the edge of rst_n
   initial begin
     clk = 1'b0;
     #4;
