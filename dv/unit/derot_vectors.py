@@ -253,7 +253,7 @@ def expected_line(beat, lanes, slicer):
 def stimulus_line(beat, lanes):
     flags = (beat["restart"] << 4) | (beat["est_switch"] << 3) | (beat["slip"] << 2) | \
         (beat["pilot_error_y"] << 1) | beat["pilot_error_x"]
-    # Switch word: sym_switch, lane, MOD, DIFF and SLICE from the most significant bit down
+    # Switch word of sym_switch, lane, MOD, DIFF and SLICE, from the most significant bit down
     switch_word = 0
     if beat["switch"] is not None:
         lane, settings = beat["switch"]

@@ -255,7 +255,7 @@ def run(rng, lanes):
         stream.cycle(valid=1, switch=switch, loop=loop, gain=gain, threshold=threshold, terms=terms,
                      restart=restart)
 
-    # Reset settings: the loop is off, so every update is zero
+    # Reset settings, with the loop off and every update zero
     for _ in range(6):
         step(tone(rng, lanes, state, 0.001, 900, 0.01))
 

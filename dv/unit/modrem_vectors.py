@@ -268,7 +268,7 @@ def boundary_symbols(rng, lanes, shift, table):
         symbols, values = table[part]
         low = bisect.bisect_left(values, -2 * abs(target) - 3)
         high = max(bisect.bisect_right(values, 2 * abs(target) + 3), low + 1)
-        # an odd imaginary part cannot be reached, so the nearest neighbour stands in
+        # An odd imaginary part cannot be reached, so the nearest neighbour stands in
         pair = None
         for joint in (target, target - 1, target + 1, target - 2, target + 2):
             for _ in range(3000):
@@ -279,7 +279,7 @@ def boundary_symbols(rng, lanes, shift, table):
             if pair:
                 break
         if pair is None:
-            # beyond the reach of two symbols of the box at large shifts
+            # Beyond the reach of two symbols of the box at large shifts
             pair = random_symbols(rng, 2, "extreme")
         xs.append(pair[0])
         ys.append(pair[1])
@@ -319,7 +319,7 @@ def mid_beat_switch(stream, rng, lane, shadow, kinds, gaps=True):
     if lane == 0:
         return
     while gaps and rng.random() < 0.4:
-        # junk settings may not reach the unit here, because the shadow registers are locked
+        # Junk settings may not reach the unit here, because the shadow registers are locked
         stream.cycle(advance=rng.randint(0, 1), valid=0, shadow=shadow,
                      xs=random_symbols(rng, lanes, "uniform"), ys=random_symbols(rng, lanes, "uniform"))
     kind = rng.choice(kinds)
@@ -332,7 +332,7 @@ def modrem_stream(rng, lanes):
     kinds = ("uniform", "circle", "qpsk", "extreme")
     qam_kinds = ("qam", "qam", "uniform", "circle", "extreme")
 
-    # QPSK: every U shift, then the rounding and saturation edges
+    # QPSK at every U shift, then the rounding and saturation edges
     for _ in range(4):
         stream.cycle(valid=1, xs=random_symbols(rng, lanes, "uniform"), ys=random_symbols(rng, lanes, "uniform"))
     shifts = list(range(16))

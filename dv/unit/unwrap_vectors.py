@@ -141,7 +141,7 @@ class UnwrapModel:
         quad_x = [self.qx] * self.lanes
         quad_y = [self.qy] * self.lanes
         if not signal:
-            # no pilot of a beat without signal is judged
+            # No pilot of a beat without signal is judged
             if slots:
                 self.note("pilots without signal")
             if slots and (self.pending_x or self.pending_y):
@@ -204,7 +204,7 @@ class UnwrapModel:
                         self.note("X and Y corrected at one pilot")
                     slip = corrected = True
                     self.note("Y correction %d" % ry)
-            # pending differences: own rotations under the quadrants now in force
+            # Pending differences, as own rotations under the quadrants now in force
             self.pending_x = quadrant(rotate(a0, self.qx))
             self.pending_y = quadrant(rotate(b0, self.qy))
             if common and (self.pending_x or self.pending_y):
@@ -254,7 +254,7 @@ def pack_info(lanes, valid, slots, rng, garbage=False, restart=0):
     for lane, _, _ in slots:
         mask |= 1 << lane
     frame_start = rng.getrandbits(lanes)
-    # valid, then ten bits the unit only carries, then restart
+    # Head word of valid, ten bits the unit only carries, and restart
     if garbage:
         restart = rng.getrandbits(1)
     head = (valid << 11) | (rng.getrandbits(10) << 1) | restart
@@ -331,7 +331,7 @@ class Stimulus:
             if zero:
                 a, b = self.boundary[0]
             else:
-                # each score and weight equally often
+                # Each score and weight equally often
                 kind = self.rng.choice(sorted(self.boundary_kinds))
                 a, b = self.rng.choice(self.boundary_kinds[kind])
             if self.rng.random() < 0.5:

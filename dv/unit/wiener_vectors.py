@@ -148,7 +148,7 @@ def terms(rng, mode, lanes, phase):
     if mode == "extreme":
         value = rng.choice((-top, top - 1))
         return [[value] * lanes, [-value - 1] * lanes], phase
-    # slowly turning carrier with noise, as the fourth-power term of a real signal
+    # Slowly turning carrier with noise, as the fourth-power term of a real signal
     re, im = [], []
     for _ in range(lanes):
         phase += rng.gauss(0.0, 0.01)
@@ -166,10 +166,10 @@ def build(rng, lanes, d_max, beats_per_segment):
     for index, lag in enumerate(lags):
         settings = (lag, rng.randrange(16), tables[names[index % len(names)]])
         segments.append((settings, rng.choice(("random", "carrier", "carrier", "extreme")), None, None))
-    # a second pass through the tables with random lags
+    # A second pass through the tables with random lags
     for name in names:
         segments.append(((rng.randrange(32), rng.randrange(16), tables[name]), "carrier", None, None))
-    # a saturated state rescaled both ways, back to back and after a gap, then restarts on switches that move
+    # A saturated state rescaled both ways, back to back and after a gap, then restarts on switches that move
     # the U shift far up and down
     segments += [
         ((d_max, 2, tables["near one"]), "full scale", False, None),
