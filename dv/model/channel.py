@@ -24,11 +24,12 @@ def ber_from_q(q_db):
 
 
 def beta_from(linewidth_t, q_db, polarizations=2):
-    """Pole of the Wiener filter, eq. (12) of the reference, for the joint fourth-power term."""
+    """Pole of the Wiener filter for the joint fourth-power term, from eq. (12) of Taylor, "Phase Estimation
+    Methods for Optical Coherent Detection Using Digital Signal Processing"."""
     if q_db is None:
         return 0.0
     noise = 1.0 / q_linear(q_db) ** 2  # complex noise variance for a unit-power symbol
-    # phase variance of the fourth power per symbol, high-order noise terms included, over M^2
+    # Phase variance of the fourth power per symbol, high-order noise terms included, over M^2
     phase_var = (16 * noise + 72 * noise ** 2 + 96 * noise ** 3 + 24 * noise ** 4) / 32.0
     phase_var /= polarizations
     walk_var = 2.0 * math.pi * linewidth_t
@@ -161,7 +162,7 @@ def generate(nbeats, seed, q_db=None, linewidth_t=0.0, freq=0.0, phase0=0.0, run
     for s, kind in sorted(mods):
         qam[s:] = kind.lower() == "16qam"
     if qam.any():
-        # outer-level bits from their own generator, so that QPSK channels keep their draws
+        # Outer-level bits from their own generator, so that QPSK channels keep their draws
         extra = np.random.default_rng([seed, 16]).integers(0, 2, (2, n, 2))
         extra[:, ~qam] = 0
         extra[:, pilot & qam] = 1

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Measures the specification's targets on the beats the RTL delivered."""
+"""Measures the targets on the beats the RTL delivered."""
 import argparse
 import math
 import pathlib
@@ -187,9 +187,9 @@ class Intervals:
 # Target 2: common slips
 
 def check_slips(folder, definition, delivered):
-    # Each injected slip at symbol s must be corrected within P + D symbols: there is a known pilot c with
-    # c - s <= P + D such that every pilot interval from c up to the next slip is in the right quadrant on
-    # both polarizations, and the slip flag is set on the output beat that holds pilot c. Quadrants change
+    # Each injected slip at symbol s must be corrected within P + D symbols. There must be a known pilot c
+    # with c - s <= P + D such that every pilot interval from c up to the next slip is in the right quadrant
+    # on both polarizations, and the slip flag is set on the output beat that holds pilot c. Quadrants change
     # only at pilots, so this is the same as every output symbol from s + P + D on being in the right
     # quadrant. The delay reported is c - s. Half-turn slips also leave bursts of bit errors, which the RTL
     # and the bit-true model must count alike.
@@ -274,7 +274,7 @@ def check_slips(folder, definition, delivered):
 
 def check_polarizations(folder, definition, delivered):
     # An offset injected on one polarization at symbol s must be corrected exactly at the second known pilot
-    # at or after s: every pilot interval of that polarization from that pilot up to the next injection is
+    # at or after s. Every pilot interval of that polarization from that pilot up to the next injection is
     # in the right quadrant and the one before it is not, and the slip flag is set on the beat that holds
     # the pilot. The other polarization must be in the right quadrant in every interval from s up to the
     # next injection (every interval that ends after s and by the interval holding the next injection).

@@ -240,7 +240,7 @@ class Engine:
     def __init__(self, sink_always=True):
         self.records = []
         self.segment = -1
-        # with any other sink the pipeline may stall, so monitor reads are checked only where every
+        # With any other sink the pipeline may stall, so monitor reads are checked only where every
         # possible count of uncounted beats gives the same bits
         self.sink_always = sink_always
         self.reset()
@@ -306,7 +306,7 @@ class Engine:
             return "unknown"
         return "pending"
 
-    # shadow register attribute and writable bits, by offset
+    # Shadow register attribute and writable bits, by offset
     _SHADOW = {
         ADDR_MODE: ("shadow_mode", MODE_MASK),
         ADDR_EST: ("shadow_est", EST_MASK),
@@ -413,7 +413,7 @@ class Engine:
             if self.restart_pending:
                 value |= STATUS_RESTART_PENDING
             elif self.last_restart and first_access:
-                # the tagging beat was accepted just before this access
+                # The tagging beat was accepted just before this access
                 mask &= ~STATUS_RESTART_PENDING
             if state == "pending":
                 value |= 2 | (4 if self.pending.tagged else 0)
@@ -473,7 +473,7 @@ class Engine:
 
     def _monitor_event(self, kind, settled, value=None):
         if not settled:
-            # the event splits the beats in flight at a point the model does not know
+            # The event splits the beats in flight at a point the model does not know
             if kind == "clear":
                 self.counters_unknown = True
             self.window_unknown = True
@@ -490,7 +490,7 @@ class Engine:
             self.mspe_window = data & WINDOW_MASK
             self._monitor_event("window", settled, self.mspe_window)
         elif not settled or self.monitor_values(self.segment_beats())["window_count"]:
-            # whether a write without the low strobe restarts the window is not specified, so the window in
+            # Whether a write without the low strobe restarts the window is not specified, so the window in
             # progress is taken as unknown unless it is empty
             self.window_unknown = True
 
@@ -535,7 +535,7 @@ class Engine:
         total = self.segment_beats()
         if settled:
             return ApbResult(self.monitor_values(total)[reg])
-        # every beat before the last event was counted before that event was accepted
+        # Every beat before the last event was counted before that event was accepted
         low = max(total - UNCOUNTED_MAX, 0, *(n for n, kind, _ in self.monitor_events if kind != "window_only"))
         values = [self.monitor_values(n)[reg] for n in range(low, total + 1)]
         mask = MSPE_MASK
@@ -579,7 +579,7 @@ class Engine:
         fs_lane = (frame_start & -frame_start).bit_length() - 1 if frame_start else None
         self.access_index = 0
 
-        # a pending RESTART tags this beat, which then starts unsynchronized
+        # A pending RESTART tags this beat, which then starts unsynchronized
         restart = self.restart_pending
         self.restart_pending = False
         self.last_restart = restart
@@ -684,7 +684,7 @@ class _Arrays:
         seg_start = np.ones(self.n, dtype=bool)
         seg_start[1:] = self.segment[1:] != self.segment[:-1]
         self.seg_start = seg_start
-        # estimator state restarts at a reset and at a RESTART-tagged beat
+        # Estimator state restarts at a reset and at a RESTART-tagged beat
         self.restart = np.array([r.restart for r in records], dtype=bool)
         self.est_start = seg_start | self.restart
         look = np.zeros(self.n, dtype=bool)
@@ -693,13 +693,13 @@ class _Arrays:
         self.look_ahead = look
         self.lane = np.arange(LANES)
 
-        # frequency loop settings of each beat
+        # Frequency loop settings of each beat
         self.loop = np.array([r.est.loop for r in records], dtype=bool)
         self.gain = np.array([r.est.gain for r in records], dtype=np.int64)
         self.keep_delta = np.array([r.est.keep_delta for r in records], dtype=bool)
         self.signal_level = np.array([r.est.signal for r in records], dtype=np.int64)
 
-        # symbol settings of each lane
+        # Symbol settings of each lane
         default = Settings()
         old = [r.symbol if r.symbol is not None else default for r in records]
         new = [r.symbol_new if r.symbol_new is not None else o for r, o in zip(records, old)]
@@ -798,7 +798,7 @@ def judge_pilot(a0, b0, state):
     r_y = quadrant_of(b)
     r_s = quadrant_of((a[0] + b[0], a[1] + b[1]))
 
-    # the pair of own rotations against the common one
+    # The pair of own rotations against the common one
     margin = abs(a[0]) + abs(a[1]) + abs(b[0]) + abs(b[1]) - abs(a[0] + b[0]) - abs(a[1] + b[1])
     power = a[0] * a[0] + a[1] * a[1] + b[0] * b[0] + b[1] * b[1]
     weight = pick((r_x == 0) | (r_y == 0), 16, 2)
@@ -906,7 +906,7 @@ def wiener_bittrue(arr, u):
     suffix = bk_scan(u[..., ::-1], b)[..., ::-1]
     head = bk_scan(u[..., HEAD - 1::-1], b)[..., ::-1]
 
-    # beat loop, with the restart clear ahead of a U-shift rescale on the same beat
+    # Beat loop, with the restart clear ahead of a U-shift rescale on the same beat
     state_before = np.zeros((n, 2), dtype=np.int64)
     p47 = prefix[:, :, LANES - 1].tolist()
     top = (1 << (STATE_BITS - 1)) - 1
@@ -1043,7 +1043,7 @@ def front_end_bittrue(arr, x=None, y=None):
     for m, end in _blocks(arr):
         for j in range(m, end):
             if arr.est_start[j]:
-                # a restart also drops the queued updates and the pairing of lane 0
+                # A restart also drops the queued updates and the pairing of lane 0
                 first, delta_prev, phi_next, last_u = j, 0, 0, (0, 0)
             source = j - K_DELAY - 1
             step = int(update[source]) if source >= first else 0

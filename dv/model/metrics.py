@@ -115,7 +115,7 @@ def main():
     pilot = tx["pilot"]
     per_symbol = np.where(tx["qam"], 4, 2).reshape(-1, cm.LANES) if "qam" in tx else None
     if "diff" in tx and bool(tx["diff"]):
-        # decoded pilot lanes carry no data
+        # Decoded pilot lanes carry no data
         args.data_only = True
 
     engine, out, _, _ = cm.run_stim((folder / "stim.txt").read_text().splitlines())

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the target cases that are built in code: slips, polarization offsets, 16QAM, differential QPSK and
-the frequency loop."""
+"""Writes the target cases that are built in code."""
 import argparse
 import math
 import pathlib
@@ -244,7 +243,7 @@ def definitions():
     defs.append(diff_qpsk_case("target_diff_qpsk_ratio", True))
     for i, (suffix, freq_rs8) in enumerate(LOOP_OFFSETS):
         defs.append(loop_case(f"target_freq_acquire_{suffix}", 450 + i, freq_rs8))
-    # loaded near the far edge, so the loop walks across the wrap of the range
+    # Loaded near the far edge, so the loop walks across the wrap of the range
     defs.append(loop_case("target_freq_acquire_far_p06", 460, 0.6, delta_rs8=-0.98))
     defs.append(loop_case("target_freq_acquire_far_m06", 461, -0.6, delta_rs8=0.98))
     defs.append(loop_case("target_freq_acquire_gain2_m09", 462, -0.9, gain=2))

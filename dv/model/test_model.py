@@ -62,7 +62,7 @@ def test_noise_free_decodes_error_free():
                              gaps=ch.gap_pattern(300, (0, 0, 1, 3)))
         out = cm.run_bittrue(engine.records)
         flt = cm.run_float(engine.records)
-        # the first pilot may fix the start-up quadrant, so count from the second frame on
+        # The first pilot may fix the start-up quadrant, so count from the second frame on
         skip = 2048 // cm.LANES + 1
         keep = np.zeros(chan.nbeats * cm.LANES, dtype=bool)
         keep[skip * cm.LANES:] = True
@@ -92,7 +92,7 @@ def test_bittrue_against_float_at_q9():
     assert elapsed < 10
 
 
-# Filter grid: poles from eq. (12) up to the 255/256 clamp, every lag, three gap patterns
+# Filter grid of poles from eq. (12) up to the 255/256 clamp, every lag and three gap patterns
 FILTER_POLES = (ch.beta_from(4e-4, 9), ch.beta_from(1e-4, 12), 0.5, 0.9, 0.95, 0.98, 0.99, 0.993, 0.995, 0.9955,
                 0.996, 255 / 256)
 FILTER_GAPS = {"no gaps": (0,), "near gaps": (0, 1, 2), "far gaps": (0, 0, 4)}
@@ -163,7 +163,7 @@ def test_filter_within_one_lsb_of_direct_form():
 
 
 def test_filter_within_one_lsb_noise_free_largest_pole():
-    # constant input makes every scan rounding error the same sign, the worst case for the direct form
+    # Constant input makes every scan rounding error the same sign, the worst case for the direct form
     worst = filter_grid(channel_inputs(None, 200), (255 / 256,) + BEYOND_CLAMP[:1])
     check_grid(worst)
 
@@ -181,7 +181,7 @@ def test_filter_within_one_lsb_noise_free_largest_pole_full_scale():
 
 
 def filter_states(arr, u):
-    """State of the beat loop before each beat's restart or rescale, from the text's step 4."""
+    """State of the beat loop before each beat's restart or rescale, from step 4 of the Wiener filter arithmetic."""
     prefix = cm.bk_scan(u, arr.beta[:, None, :])
     states = np.zeros((arr.n, 2), dtype=np.int64)
     state = np.zeros(2, dtype=np.int64)
@@ -207,11 +207,11 @@ def shift_switches(name):
 
 
 def test_filter_cases_reach_their_corners():
-    # a restart and a U-shift change on one beat, both ways, right after the accesses and after a long gap
+    # A restart and a U-shift change on one beat, both ways, right after the accesses and after a long gap
     restarts = [(shift > 0, idle > cm.GAP_SLACK + 3) for shift, restart, idle, _ in
                 shift_switches("restart_on_shift_switch") if restart]
     assert sorted(restarts) == [(False, False), (False, True), (True, False), (True, True)], restarts
-    # the largest coefficients saturate the state before a larger shift, and a smaller shift saturates the copy
+    # The largest coefficients saturate the state before a larger shift, and a smaller shift saturates the copy
     top = (1 << (cm.STATE_BITS - 1)) - 1
     switches = shift_switches("beta_max_shift_rescale")
     assert any(shift > 0 and not restart and idle == 0 and state >= top for shift, restart, idle, state in switches)
@@ -328,7 +328,7 @@ def pilot_pool(seed=61):
     engine = run_channel(chan, ch.beta_from(PILOT_LINEWIDTH, PILOT_Q_DB), 16, spacing=spacing, pilot_seed=9)
     out = cm.run_bittrue(engine.records, trace=True)
 
-    # soft values before the slip quadrant, and the carrier error of the estimate
+    # Soft values before the slip quadrant, and the carrier error of the estimate
     soft = {"x": (out["soft_x"], out["quadrant_x"]), "y": (out["soft_y"], out["quadrant_y"])}
     y = {pol: cm.rotate_quadrant(s[..., 0], s[..., 1], (-q) & 3) for pol, (s, q) in soft.items()}
     error = np.angle(np.exp(1j * (out["theta"] * 2 * np.pi / (1 << 14) - chan.phase.reshape(beats, cm.LANES))))
@@ -415,7 +415,8 @@ def test_pilot_judgement_single_polarization_monte_carlo():
     for pol, quarters, second, fourth, disturbed, later in rows:
         print(f"  {pol} {quarters}: by the second pilot {second:.3%}, by the fourth {fourth:.3%}, "
               f"other moved {disturbed:.3%} (within {PILOT_AFTER} pilots {later:.3%})")
-    # Without any offset, for information: the design expects about one move in 10^4 to 10^5 judged pilots
+    # Without any offset, printed for information. The design expects about one move in 10^4 to 10^5
+    # judged pilots.
     q_x, q_y = pilot_events(0, 0)
     moved = np.diff(np.c_[np.zeros(PILOT_EVENTS, np.int64), q_x], axis=1) != 0
     moved |= np.diff(np.c_[np.zeros(PILOT_EVENTS, np.int64), q_y], axis=1) != 0
@@ -439,7 +440,7 @@ def skip_keep(chan, skip, data_only=False):
 
 
 def test_differential_ber_about_twice_coherent():
-    # same noise, zero linewidth, with and without precoding; pilots left out of both counts
+    # Same noise and zero linewidth, with and without precoding, and pilots left out of both counts
     run = ch.FrameRun(start=0, period=2048, spacing=32, pilot_seed=5)
     results = {}
     for diff in (False, True):
@@ -450,7 +451,7 @@ def test_differential_ber_about_twice_coherent():
                                         skip_keep(chan, 50, data_only=True))
     coherent, differential = results[False]["errors"], results[True]["errors"]
     ratio = differential / coherent
-    # Poisson spread of the ratio from both counts; 4 sigma either side of 2
+    # Poisson spread of the ratio from both counts, with 4 sigma either side of 2
     sigma = ratio * math.sqrt(1 / coherent + 1 / differential)
     print(f"differential: coherent errors {coherent}, differential errors {differential}, ratio {ratio:.3f}, "
           f"tolerance 2 +- {4 * sigma:.3f} (4 sigma), theory per bit {ch.ber_from_q(8):.3e}")
@@ -481,7 +482,7 @@ def test_freq_loop_acquires_within_bound():
         out = cm.run_bittrue(engine.records)
         flt = cm.run_float(engine.records, chan.x_float, chan.y_float)
         target = freq_rs8 * RS8
-        # the band is wide enough for the loop's own noise at mu = 2^-5 and Q = 10 dB
+        # The band is wide enough for the loop's own noise at mu = 2^-5 and Q = 10 dB
         settled = settle_beat(out["delta"], target, 0.05 * RS8)
         settled_float = settle_beat(flt["delta"] * (1 << 24), target, 0.05 * RS8)
         summary.append(f"gain {gain} offset {freq_rs8} Rs/8: settled at beat {settled} (float {settled_float}), "
@@ -494,7 +495,7 @@ def test_freq_loop_acquires_within_bound():
 
 
 def test_freq_loop_never_settles_outside_range():
-    # offsets at the edge of the range, and loads at the far edge that pull across the wrap
+    # Offsets at the edge of the range, and loads at the far edge that pull across the wrap
     summary = []
     for freq_rs8, delta, seed in ((0.98, 0, 41), (-0.98, 0, 42), (0.98, -RS8, 43), (-0.98, RS8 - 1, 44),
                                   (0.99, -RS8 + 1000, 45)):
@@ -616,11 +617,11 @@ def test_hard_decision_mapping():
     re = np.array([[-45, -15, 15, 45]])
     im = np.array([[45, -45, 15, -15]])
     hard = cm.hard_decisions(re, im, _LaneSettings(4, True, False))[0]
-    # levels -3, -1, +1, +3 give bits 2 and 0 of 11, 01, 00, 10
+    # Levels -3, -1, +1, +3 give bits 2 and 0 of 11, 01, 00, 10
     assert [(h >> 2 & 1, h & 1) for h in hard] == [(1, 1), (0, 1), (0, 0), (1, 0)]
     assert [(h >> 3 & 1, h >> 1 & 1) for h in hard] == [(1, 0), (1, 1), (0, 0), (0, 1)]
     assert list(cm.hard_decisions(re, im, _LaneSettings(4, False, False))[0]) == [1, 3, 0, 2]
-    # quadrants 1, 2, 0, 3 after 0 differ by 1, 1, 2, 3, which Gray gives as 01, 01, 11, 10
+    # Quadrants 1, 2, 0, 3 after 0 differ by 1, 1, 2, 3, which Gray gives as 01, 01, 11, 10
     assert list(cm.hard_decisions(re, im, _LaneSettings(4, False, True))[0]) == [1, 1, 3, 2]
     assert list(cm.hard_decisions(re, im, _LaneSettings(4, True, True))[0] & 0xC) == list(hard & 0xC)
 
@@ -668,7 +669,7 @@ def restart_run(restart_at, nbeats=260, gaps=None, freq=1 | (2 << 4), extra=None
 
 
 def test_restart_equals_a_fresh_start():
-    # a near tagged beat, so the beat before also loses its look-ahead; the loop and a slip are in play
+    # A near tagged beat, so the beat before also loses its look-ahead, with the loop and a slip in play
     at = 170
     _, restarted = restart_run(at)
     _, plain = restart_run(None)
@@ -725,7 +726,7 @@ def test_restart_pending_status_and_second_write():
     assert [r.restart for r in engine.records[-2:]] == [True, False]
     status = engine.read(cm.ADDR_STATUS)
     assert not status.data & cm.STATUS_RESTART_PENDING and status.mask & cm.STATUS_RESTART_PENDING
-    # unsynchronized again until the next frame start, which SYNC may or may not show
+    # Unsynchronized again until the next frame start, which SYNC may or may not show
     assert not engine.sync and not status.mask & cm.STATUS_SYNC
 
 
@@ -745,7 +746,7 @@ def test_monitor_counts_follow_the_beat_flags():
 
 
 def test_mspe_estimates_the_residual_phase_variance():
-    # W = 10; the last closed window is compared with the exact residual angle of its pilots
+    # W = 10, and the last closed window is compared with the exact residual angle of its pilots
     run = ch.FrameRun(start=0, period=2048, spacing=32, pilot_seed=9)
     summary = []
     for q_db, linewidth in ((10, 1e-4), (14, 4e-4)):
@@ -764,7 +765,7 @@ def test_mspe_estimates_the_residual_phase_variance():
         freq_phase = (out["accumulator"][:, None] + np.arange(cm.LANES)[None, :] * out["delta"][:, None]) % (1 << 24)
         theta = (out["theta"] * 2 * np.pi / (1 << 14) + freq_phase * 2 * np.pi / (1 << 24)).reshape(-1)
         lanes = np.flatnonzero(chan.pilot[:chan.nbeats * cm.LANES])
-        # beats of the last closed window
+        # Beats of the last closed window
         total, first, window = 0, 0, None
         for m, judged in enumerate(out["monitor"]["judged"]):
             total += int(judged)
@@ -772,7 +773,7 @@ def test_mspe_estimates_the_residual_phase_variance():
                 window, first, total = (first, m + 1), m + 1, 0
         last = lanes[(lanes >= window[0] * cm.LANES) & (lanes < window[1] * cm.LANES)]
         assert len(last) == count.data
-        # truth: the exact angle of each unquantized pilot after the engine's derotation, from its diagonal
+        # The truth is the exact angle of each unquantized pilot after the derotation, from its diagonal
         rot = np.exp(-1j * theta[last])
         err = np.concatenate([np.angle(-(sym.reshape(-1)[last] * rot) ** 4) / 4
                               for sym in (chan.x_float, chan.y_float)])
@@ -797,12 +798,12 @@ def test_monitor_window_clear_and_saturation():
     engine.mspe_window = 2
     engine.monitor_events = [(0, "window", 2), (6, "clear", None)]
     v = engine.monitor_values(5)
-    # windows of 4: beats 0-3 close with 6 pilots, beat 4 holds 1
+    # Windows of 4, where beats 0-3 close with 6 pilots and beat 4 holds 1
     assert v[cm.ADDR_MSPE_PILOTS] == 6 and v[cm.ADDR_MSPE_NUM] == 60 and v[cm.ADDR_MSPE_DEN] == 628
     assert v["window_count"] == 1 and v[cm.ADDR_SLIP_COUNT] == cm.COUNT_MAX and v[cm.ADDR_PILOT_ERRORS] == 3
     assert not any(engine.monitor_values(6)[reg] for reg in cm.MONITORS)
     v = engine.monitor_values(12)
-    # cleared after beat 5: beats 6-7 close a window of 4, beats 8-10 another, beat 11 holds 1
+    # Cleared after beat 5, then beats 6-7 close a window of 4, beats 8-10 another, and beat 11 holds 1
     assert v[cm.ADDR_MSPE_PILOTS] == 4 and v[cm.ADDR_MSPE_NUM] == 10 * (8 + 9 + 10)
     assert v[cm.ADDR_MSPE_DEN] == 100 * (8 + 9 + 10) + 21 and v["window_count"] == 1
     assert v[cm.ADDR_SLIP_COUNT] == cm.COUNT_MAX and v[cm.ADDR_PILOT_ERRORS] == 3
@@ -823,9 +824,9 @@ def test_monitor_reads_need_a_drained_pipeline():
     other._stats_cache = None
     for _ in range(30):
         other.read(cm.ADDR_ID)
-    # with a sink that may stall, the count of the last window may still be short of the last beats
+    # With a sink that may stall, the count of the last window may still be short of the last beats
     assert not other.monitors_settled()
-    # a CLEAR that may split the beats in flight leaves the counters unknown until a drained one
+    # A CLEAR that may split the beats in flight leaves the counters unknown until a drained one
     engine.beat(0, *unpack_zero())
     engine.write(cm.ADDR_CTRL, cm.CTRL_CLEAR)
     assert engine.read(cm.ADDR_SLIP_COUNT).mask == 0
