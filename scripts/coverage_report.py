@@ -9,7 +9,7 @@ HEADER = "# SystemC::Coverage-3"
 # Every point stands for the source lines of its span. Points other than plain blocks are the arms of an
 # if, case or ?: and count as branches.
 PLAIN_BLOCKS = {"block"}
-# Functional points: cover properties and covergroup bins
+# Functional points of cover properties and covergroup bins
 COVER_TYPES = {"user", "covergroup"}
 
 
@@ -165,7 +165,7 @@ def main():
         print(f"coverage: no RTL files in {args.rtl}")
         return 1
 
-    # Instances of a module share their points; a point is hit if any instance hit it
+    # Instances of a module share their points, and a point is hit if any instance hit it
     line_hits = collections.defaultdict(int)
     branch_hits = collections.defaultdict(int)
     used_exclusions = set()

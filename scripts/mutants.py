@@ -117,7 +117,7 @@ def mutations(code):
 
 
 def reset_registers(lines):
-    """Registers loaded in a reset branch, the control state of the team rules."""
+    """Registers loaded in a reset branch, which hold the control state."""
     names = set()
     inside = False
     for text in lines:
