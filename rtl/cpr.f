@@ -15,6 +15,7 @@ cpr_ingress.sv
 cpr_freq.sv
 cpr_freq_est.sv
 cpr_modrem.sv
+cpr_wiener_loop.sv
 cpr_wiener.sv
 cpr_unwrap.sv
 cpr_derot.sv

@@ -52,8 +52,6 @@ module cpr_wiener #(
   localparam int unsigned DiffWidth = StateWidth + 1;
   localparam int unsigned SumWidth = StateWidth + 3;
   localparam int unsigned ShiftWidth = $bits(settings_i.u_shift);
-  localparam int unsigned Distances = 2 ** ShiftWidth;
-  localparam int unsigned CopyWidth = StateWidth + CoefWidth + 2;
   localparam int unsigned LagWidth = $clog2(DMax + 1);
   localparam int unsigned EstimateShift = GuardBits + 3;
 
@@ -63,8 +61,6 @@ module cpr_wiener #(
   typedef logic signed [StateWidth-1:0] state_t;
   typedef logic signed [DiffWidth-1:0] diff_t;
   typedef logic signed [SumWidth-1:0] sum_t;
-  typedef logic signed [StateWidth:0] loop_sum_t;
-  typedef logic signed [CopyWidth-1:0] copy_t;
   typedef logic [ShiftWidth-1:0] shift_t;
   typedef logic [LagWidth-1:0] lag_t;
 
@@ -73,9 +69,6 @@ module cpr_wiener #(
   typedef scan_t [Components-1:0][HeadLanes-1:0] head_row_t;
   typedef back_t [Components-1:0][Lanes-1:0] back_row_t;
   typedef state_t [Components-1:0][Lanes-1:0] state_row_t;
-  typedef state_t [Components-1:0] state_pair_t;
-  typedef loop_sum_t [Components-1:0] loop_sum_pair_t;
-  typedef copy_t [Components-1:0] copy_pair_t;
   typedef diff_t [Components-1:0][Lanes-1:0] diff_row_t;
   typedef sum_t [Components-1:0][Lanes-1:0] sum_row_t;
   typedef coef_t [Lanes-1:0] coef_row_t;
@@ -91,13 +84,6 @@ module cpr_wiener #(
       u_shift: SettingsReset.u_shift,
       beta: '0
   };
-
-  function automatic state_t saturate_state(loop_sum_t value);
-    if (value[StateWidth] != value[StateWidth-1]) begin
-      return {value[StateWidth], {(StateWidth - 1) {!value[StateWidth]}}};
-    end
-    return state_t'(value);
-  endfunction
 
   logic active_q;
   coef_set_t [1:0] coef_set_q;
@@ -122,39 +108,13 @@ module cpr_wiener #(
   head_row_t head_q[LoopStage:WindowStage-2];
   head_row_t head_tap[1:WindowDepth];
 
-  logic next_switch;
-  logic next_restart;
-  state_pair_t state_after;
-  state_pair_t broadcast_q;
-  state_pair_t broadcast_start;
-  coef_row_t loop_beta_q;
-  state_pair_t state_q;
-  state_pair_t state_start;
-  loop_sum_pair_t loop_sum;
-  state_row_t state_next;
-  state_row_t state_late;
-
   shift_t next_shift;
   shift_t next_old_shift;
-  logic next_shrink;
-  logic [Distances-1:0] next_select;
-  logic copy_shrink_q;
-  logic [Distances-1:0] copy_select_q;
-  copy_t copy_round_q;
-  copy_t copy_mask_q;
-  state_t copy_high_q;
-  state_t copy_low_q;
-  coef_t copy_coef_q;
-  copy_pair_t copy_sum;
-  state_pair_t copy_next;
-  state_pair_t copy_limit_next;
-  logic [Components-1:0] copy_over_next;
-  state_pair_t copy_q;
-  state_pair_t copy_limit_q;
-  logic start_state_q;
-  logic broadcast_state_q;
-  logic [Components-1:0] start_copy_q;
-  logic [Components-1:0] start_limit_q;
+  logic next_switch;
+  logic next_restart;
+  coef_row_t next_beta;
+  state_row_t state_next;
+  state_row_t state_late;
   state_row_t state_row_q[LoopStage:WindowStage];
 
   coef_row_t window_beta_q;
@@ -246,55 +206,13 @@ module cpr_wiener #(
 
   assign power = {power_q, power_input};
 
-  // Rescale of the beat that enters the loop next, decoded while it is one stage short of the copy's
-  // stage. Distance 0 decodes as a growth by nothing, which leaves the state as it is.
-  assign next_shift = coef_set_q[set_q[ScanStages-2]].u_shift;
-  assign next_old_shift = coef_set_q[!set_q[ScanStages-2]].u_shift;
-  assign next_shrink = next_shift > next_old_shift;
-
-  always_comb begin
-    next_select = '0;
-    for (int distance = 0; distance < Distances; distance++) begin
-      if ((next_shrink ? next_shift - next_old_shift : next_old_shift - next_shift) ==
-          shift_t'(distance)) begin
-        next_select[distance] = 1'b1;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       power_q[1] <= power_input;
       for (int stage = 2; stage < ScanStages; stage++) begin
         power_q[stage] <= power_q[stage-1];
       end
-      loop_beta_q   <= coef_set_q[set_q[ScanStages-1]].beta;
       window_beta_q <= coef_set_q[set_q[WindowStage-2]].beta;
-    end
-  end
-
-  // Copy terms for the beat one stage short of the loop. The coefficient is 0 in a gap, so that the copy
-  // then rescales the held state, which enters through the addend.
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      copy_shrink_q <= next_shrink;
-      copy_select_q <= next_select;
-      copy_coef_q   <= valid_q[ScanStages-1] ? coef_set_q[set_q[ScanStages-1]].beta[Lanes-1] : '0;
-      copy_round_q  <= copy_t'(2 ** (CoefWidth - 1));
-      copy_high_q   <= state_t'(2 ** (StateWidth - 1) - 1);
-      copy_low_q    <= state_t'(-(2 ** (StateWidth - 1)));
-      copy_mask_q   <= '0;
-      for (int distance = 0; distance < Distances; distance++) begin
-        if (next_select[distance]) begin
-          if (next_shrink) begin
-            copy_round_q <= copy_t'(2 ** (CoefWidth - 1)) + (copy_t'(1) <<< (CoefWidth + distance - 1));
-            copy_high_q <= state_t'(1) <<< (StateWidth - 1 - distance);
-            copy_low_q <= -(state_t'(1) <<< (StateWidth - 1 - distance));
-          end else begin
-            copy_mask_q <= '1 <<< (CoefWidth + StateWidth - 1 - distance);
-          end
-        end
-      end
     end
   end
 
@@ -388,153 +306,33 @@ module cpr_wiener #(
   );
 
   // Beat loop and broadcast
-  assign next_switch  = valid_q[ScanStages-1] && info_q[ScanStages-1].est_switch;
+  assign next_shift = coef_set_q[set_q[ScanStages-2]].u_shift;
+  assign next_old_shift = coef_set_q[!set_q[ScanStages-2]].u_shift;
+  assign next_switch = valid_q[ScanStages-1] && info_q[ScanStages-1].est_switch;
   assign next_restart = valid_q[ScanStages-1] && info_q[ScanStages-1].restart;
+  assign next_beta = coef_set_q[set_q[ScanStages-1]].beta;
 
-  // Start selects of the beat entering the loop, one-hot and registered so that only the AND-OR of the
-  // select sits in front of the multipliers. A restart wins over a switch.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      start_state_q <= 1'b1;
-      broadcast_state_q <= 1'b1;
-      start_copy_q <= '0;
-      start_limit_q <= '0;
-    end else if (advance_i) begin
-      start_state_q <= !next_restart && !next_switch;
-      broadcast_state_q <= next_restart || !next_switch;
-      for (int component = 0; component < Components; component++) begin
-        start_copy_q[component]  <= !next_restart && next_switch && !copy_over_next[component];
-        start_limit_q[component] <= !next_restart && next_switch && copy_over_next[component];
-      end
-    end
-  end
-
-  for (genvar component = 0; component < Components; component++) begin : g_loop
-    always_comb begin
-      state_start[component] = ({StateWidth{start_state_q}} & state_q[component]) |
-          ({StateWidth{start_copy_q[component]}} & copy_q[component]) |
-          ({StateWidth{start_limit_q[component]}} & copy_limit_q[component]);
-    end
-
-    // Lanes from EarlyLanes up to the last but one are needed neither by the loop nor as a successor's
-    // look-ahead, so they are computed a stage later from registered inputs, off the start select.
-    if (EarlyLanes < Lanes - 1) begin : g_late_start
-      state_t start_q;
-
-      always_ff @(posedge clk_i) begin
-        if (advance_i) begin
-          start_q <= broadcast_start[component];
-        end
-      end
-    end
-
-    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-      loop_sum_t sum;
-
-      if (lane < EarlyLanes || lane == Lanes - 1) begin : g_early
-        cpr_mac #(
-            .ValueWidth (StateWidth),
-            .AddendWidth(ScanWidth),
-            .SumWidth   (StateWidth + 1)
-        ) u_mac (
-            .value_i (lane == Lanes - 1 ? state_start[component] : broadcast_start[component]),
-            .coef_i  (loop_beta_q[lane]),
-            .addend_i(prefix[component][lane]),
-            .sum_o   (sum)
-        );
-
-        assign state_next[component][lane] = saturate_state(sum);
-        assign state_late[component][lane] = '0;
-      end else begin : g_late
-        coef_t beta_q;
-        scan_t prefix_q;
-
-        always_ff @(posedge clk_i) begin
-          if (advance_i) begin
-            beta_q   <= loop_beta_q[lane];
-            prefix_q <= prefix[component][lane];
-          end
-        end
-
-        cpr_mac #(
-            .ValueWidth (StateWidth),
-            .AddendWidth(ScanWidth),
-            .SumWidth   (StateWidth + 1)
-        ) u_mac (
-            .value_i (g_late_start.start_q),
-            .coef_i  (beta_q),
-            .addend_i(prefix_q),
-            .sum_o   (sum)
-        );
-
-        assign state_next[component][lane] = '0;
-        assign state_late[component][lane] = saturate_state(sum);
-      end
-
-      if (lane == Lanes - 1) begin : g_last
-        assign loop_sum[component] = sum;
-      end
-    end
-
-    // The copy takes the loop's last lane once more, with the rescale's rounding half added beside the
-    // product's own. Its shift then only selects bits. The saturation is decided here but applied by the
-    // start select, from the loop's wide sum when shrinking and from the copy's own top bits when growing.
-    always_comb begin
-      copy_t addend;
-      copy_t sign;
-      addend = valid_q[ScanStages] ? copy_t'(prefix[component][Lanes-1]) :
-          copy_t'(state_q[component]);
-      copy_sum[component] = copy_t'(state_start[component]) *
-          copy_t'($signed({1'b0, copy_coef_q})) + (addend <<< CoefWidth) + copy_round_q;
-      sign = {CopyWidth{copy_sum[component][CopyWidth-1]}};
-
-      copy_next[component] = '0;
-      for (int distance = 0; distance < Distances; distance++) begin
-        if (copy_select_q[distance]) begin
-          copy_next[component] = copy_next[component] | (copy_shrink_q ?
-              state_t'(copy_sum[component] >>> (CoefWidth + distance)) :
-              state_t'((copy_sum[component] >>> CoefWidth) <<< distance));
-        end
-      end
-
-      if (copy_shrink_q) begin
-        copy_over_next[component] = valid_q[ScanStages] &&
-            (loop_sum[component][StateWidth] != loop_sum[component][StateWidth-1]);
-      end else begin
-        copy_over_next[component] = |((copy_sum[component] ^ sign) & copy_mask_q);
-      end
-      copy_limit_next[component] = copy_sum[component][CopyWidth-1] ? copy_low_q : copy_high_q;
-    end
-  end
-
-  // The lanes other than the last take the start state from a register of their own, so that their fanout
-  // stays off the loop. It already holds 0 for a restarted beat.
-  always_comb begin
-    for (int component = 0; component < Components; component++) begin
-      state_after[component] = valid_q[ScanStages] ? state_next[component][Lanes-1] :
-          state_q[component];
-      broadcast_start[component] = ({StateWidth{broadcast_state_q}} & broadcast_q[component]) |
-          ({StateWidth{start_copy_q[component]}} & copy_q[component]) |
-          ({StateWidth{start_limit_q[component]}} & copy_limit_q[component]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= '0;
-      broadcast_q <= '0;
-    end else if (advance_i) begin
-      state_q <= state_after;
-      broadcast_q <= next_restart ? '0 : state_after;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      copy_q <= copy_next;
-      copy_limit_q <= copy_limit_next;
-    end
-  end
+  cpr_wiener_loop #(
+      .Components(Components),
+      .Lanes(Lanes),
+      .EarlyLanes(EarlyLanes),
+      .ScanWidth(ScanWidth),
+      .ShiftWidth(ShiftWidth)
+  ) u_loop (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .advance_i(advance_i),
+      .next_shift_i(next_shift),
+      .next_old_shift_i(next_old_shift),
+      .next_valid_i(valid_q[ScanStages-1]),
+      .next_switch_i(next_switch),
+      .next_restart_i(next_restart),
+      .next_beta_i(next_beta),
+      .valid_i(valid_q[ScanStages]),
+      .prefix_i(prefix),
+      .state_next_o(state_next),
+      .state_late_o(state_late)
+  );
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
@@ -791,14 +589,6 @@ module cpr_wiener #(
     end
   end
 
-  a_state_only_on_beats :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(advance_i && valid_q[ScanStages]) |=> $stable(
-      state_q
-  ));
-  a_broadcast_follows_loop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[ScanStages] |-> broadcast_start == state_start);
   a_estimate_never_saturates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance_i && valid_q[Stages-1] |-> estimate_in_range);
