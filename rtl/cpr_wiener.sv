@@ -1,5 +1,5 @@
 // Look-ahead Wiener phase filter over the joint fourth-power terms of a beat.
-// Each beat runs a forward, a backward and a head Brent-Kung scan, and the loop stage then turns the forward
+// Each beat runs a forward, a backward and a head Brent-Kung scan, and the beat loop then turns the forward
 // scan into the causal sums F with the state carried from beat to beat. The anticausal sums B and the lag
 // terms take the head scan and the first F values of the next beat when it arrived near, and are finished
 // within the beat otherwise. A restarted beat starts the loop from zero and a switching beat from a copy of
@@ -183,11 +183,10 @@ module cpr_wiener #(
     end
   end
 
-  // Scan weights beta^(2^s), taken from the register port for a switching beat. They travel with the
-  // beat, and so do the coefficient rows of the later stages, so that no set tag drives a multiplier.
-  // The first level's weight is registered a cycle ahead from modulation removal's early switch flag, so
-  // that no select sits in front of the first multipliers. This relies on the register port holding still
-  // from the APPLY until the switching beat has passed, which an assertion below watches.
+  // Scan weights beta^(2^s) travel with the beat like the coefficient rows of later stages, so that no set
+  // tag drives a multiplier. The first level's weight is registered a cycle early from modulation removal's
+  // switch flag, which is right only while the register port holds still from the APPLY until the switching
+  // beat has passed (asserted below).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_power_q <= CoefSetReset.beta[0];
@@ -305,7 +304,7 @@ module cpr_wiener #(
       .data_o   (suffix_late)
   );
 
-  // Beat loop and broadcast
+  // Beat loop
   assign next_shift = coef_set_q[set_q[ScanStages-2]].u_shift;
   assign next_old_shift = coef_set_q[!set_q[ScanStages-2]].u_shift;
   assign next_switch = valid_q[ScanStages-1] && info_q[ScanStages-1].est_switch;
@@ -314,26 +313,27 @@ module cpr_wiener #(
 
   cpr_wiener_loop #(
       .Components(Components),
-      .Lanes(Lanes),
+      .Lanes     (Lanes),
       .EarlyLanes(EarlyLanes),
-      .ScanWidth(ScanWidth),
+      .ScanWidth (ScanWidth),
       .ShiftWidth(ShiftWidth)
   ) u_loop (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .advance_i(advance_i),
-      .next_shift_i(next_shift),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .advance_i       (advance_i),
+      .next_shift_i    (next_shift),
       .next_old_shift_i(next_old_shift),
-      .next_valid_i(valid_q[ScanStages-1]),
-      .next_switch_i(next_switch),
-      .next_restart_i(next_restart),
-      .next_beta_i(next_beta),
-      .valid_i(valid_q[ScanStages]),
-      .prefix_i(prefix),
-      .state_next_o(state_next),
-      .state_late_o(state_late)
+      .next_valid_i    (valid_q[ScanStages-1]),
+      .next_switch_i   (next_switch),
+      .next_restart_i  (next_restart),
+      .next_beta_i     (next_beta),
+      .valid_i         (valid_q[ScanStages]),
+      .prefix_i        (prefix),
+      .state_next_o    (state_next),
+      .state_late_o    (state_late)
   );
 
+  // F rows and heads on to the window
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       state_row_q[LoopStage] <= state_next;
@@ -352,7 +352,7 @@ module cpr_wiener #(
     end
   end
 
-  // Look-ahead window: the first valid beat behind this one is its successor
+  // Look-ahead window over the beats behind, the first valid one being the successor
   for (genvar offset = 1; offset <= WindowDepth; offset++) begin : g_head_tap
     if (WindowStage - 1 - offset == ScanStages) begin : g_scan_output
       assign head_tap[offset] = head;
@@ -463,7 +463,7 @@ module cpr_wiener #(
     end
   end
 
-  // Lag terms: pick F(n+d) and B(n+d+1) for each lane's lag d
+  // Lag terms F(n+d) and B(n+d+1) at each lane's lag d
   assign lag_beta = coef_set_q[set_q[WindowStage]].beta;
 
   always_comb begin
@@ -519,8 +519,8 @@ module cpr_wiener #(
     end
   end
 
-  // Output: the rounding half of rnd(S, 9) already sits in the sum. The saturation to the estimate width
-  // is left out, because these widths never reach it, and an assertion below watches that.
+  // Output. The rounding half of rnd(S, 9) already sits in the sum, and we leave out the saturation to the
+  // estimate width because these widths never reach it (asserted below).
   for (genvar component = 0; component < Components; component++) begin : g_output
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       cpr_mac #(

@@ -1,8 +1,7 @@
-// Beat loop of the Wiener filter, which turns the forward scan of a beat into its causal sums F.
-// Only the last lane feeds back, and every other lane takes the start state through a broadcast register
-// of its own, the lanes past the look-ahead a stage later. Beside the loop a second multiply-add on the last
-// lane keeps a copy of the next state already rescaled for a change of the U shift. A switching beat starts
-// from that copy and a restarted beat from 0.
+// Beat loop of the Wiener filter, which turns the forward scan of a beat into the causal sums F.
+// Only the last lane feeds back, and the other lanes take the start state from a broadcast register.
+// Beside the loop, a second multiply-add on the last lane keeps a copy of the next state rescaled for a
+// change of the U shift. A switching beat starts from that copy and a restarted beat from 0.
 module cpr_wiener_loop #(
     parameter int unsigned Components = 2,
     parameter int unsigned Lanes      = 48,
@@ -13,12 +12,15 @@ module cpr_wiener_loop #(
     input  logic                                                                clk_i,
     input  logic                                                                rst_ni,
     input  logic                                                                advance_i,
+    // Beat two stages short of the loop
     input  logic           [ShiftWidth-1:0]                                     next_shift_i,
     input  logic           [ShiftWidth-1:0]                                     next_old_shift_i,
+    // Beat one stage short of the loop
     input  logic                                                                next_valid_i,
     input  logic                                                                next_switch_i,
     input  logic                                                                next_restart_i,
     input  cpr_pkg::coef_t [     Lanes-1:0]                                     next_beta_i,
+    // Beat in the loop
     input  logic                                                                valid_i,
     input  logic           [Components-1:0][Lanes-1:0][          ScanWidth-1:0] prefix_i,
     output logic           [Components-1:0][Lanes-1:0][cpr_pkg::StateWidth-1:0] state_next_o,
@@ -97,6 +99,7 @@ module cpr_wiener_loop #(
     end
   end
 
+  // Loop coefficients
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       loop_beta_q <= next_beta_i;
@@ -254,6 +257,7 @@ module cpr_wiener_loop #(
     end
   end
 
+  // Loop state and broadcast register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '0;
@@ -264,6 +268,7 @@ module cpr_wiener_loop #(
     end
   end
 
+  // Rescaled copy
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       copy_q <= copy_next;
