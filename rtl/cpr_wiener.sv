@@ -184,9 +184,9 @@ module cpr_wiener #(
   end
 
   // Scan weights beta^(2^s) travel with the beat like the coefficient rows of later stages, so that no set
-  // tag drives a multiplier. The first level's weight is registered a cycle early from modulation removal's
-  // switch flag, which is right only while the register port holds still from the APPLY until the switching
-  // beat has passed (asserted below).
+  // tag drives a multiplier. We register the first level's weight a cycle early from modulation removal's
+  // early switch flag to keep the select off the first multipliers. This holds only while the register port
+  // stays still from the APPLY until the switching beat has passed (asserted below).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_power_q <= CoefSetReset.beta[0];
@@ -519,8 +519,8 @@ module cpr_wiener #(
     end
   end
 
-  // Output. The rounding half of rnd(S, 9) already sits in the sum, and we leave out the saturation to the
-  // estimate width because these widths never reach it (asserted below).
+  // The rounding half of rnd(S, 9) already sits in the sum. We leave out the saturation to the estimate
+  // width, because these widths never reach it (asserted below).
   for (genvar component = 0; component < Components; component++) begin : g_output
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       cpr_mac #(
