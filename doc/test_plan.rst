@@ -24,6 +24,8 @@ backpressure_random     Random ``out_ready``.                                   
 wait_valid_sink         A demapper that raises ready only after valid.                           wait_valid
 reset_mid_traffic       Reset with beats in flight, and a beat and an APB access in the first    always
                         cycle after reset.
+restart_mid_traffic     RESTART with traffic, twice in a row, with and without ``KEEP_DELTA``,    always
+                        together with an APPLY, and in the first cycle after a reset.
 all_zero                All-zero input for many beats.                                           always
 negative_axis_crossing  The unwrapped phase crosses the negative real axis between lane 47 and   always
                         lane 0.
@@ -31,6 +33,9 @@ frame_starts            Frame starts in several lanes, two in one beat and a dis
                         lane 8 (pilots at lanes 0, 8 and 40), with a spacing of 64.
 apply_rules             APPLY while unsynchronized, APPLY without a frame start, CANCEL, the     always
                         PSLVERR cases and PSTRB.
+monitors                Slip and pilot-error counters, the residual pilot error window, CLEAR,    always
+                        window writes and RESTART, with common slips, single-polarization
+                        offsets and an all-zero stretch.
 lag_sweep               D of 0, 4 and 16, with β, D and the U shift switched at lanes 33 and 20. always
 diff_qpsk               Differential decoding of precoded QPSK.                                  always
 qam16_basic             16QAM, noise-free and at a moderate SNR.                                 always
@@ -38,6 +43,8 @@ mode_switch             QPSK to 16QAM and back at frame starts in lanes 0, 1 and
                         D and U shift at the same frame start.
 regs_new                Reset values, readback, PSTRB and PSLVERR of the 16QAM, frequency-loop   always
                         and signal registers.
+regs_all                Every register's reset value, readback, strobes and read-only and        always
+                        unlisted addresses, then the APPLY, CANCEL and RESTART status rules.
 freq_loop_acquire       Loop pull-in from Δ = 0 at 0.6 Rs/8.                                     always
 freq_loop_edge          An offset of 0.98 Rs/8, from Δ = 0 and from a loaded Δ near the edge.    always
 freq_loop_gaps_a/b/c    One stimulus under three gap patterns, with identical expected output.   always
@@ -222,3 +229,43 @@ only the top's ports:
 ``dv/tb/cover_points.txt`` lists each point with its reason and the cases that hit it, and the run fails if
 one is missed. The reset points come only from ``reset_mid_traffic`` and ``restart_mid_traffic``. No APB
 access is under way while ``rst_ni`` itself is low, so an access held through the reset pulse is not covered.
+
+Unit testbenches
+----------------
+
+Each unit with intricate arithmetic or control has its own testbench in ``dv/unit/``, run by ``make test``
+as ``unit/<unit>``. Most read stimulus and expected values that a script beside them computes from the
+arithmetic of the design document. The register, ingress and monitor testbenches carry their own reference
+in the testbench instead.
+
+=============== ========================================================================================
+Unit            What the testbench checks
+=============== ========================================================================================
+cpr_ingress     Handshake, near and far tags, the pilot counter and slots, APPLY and RESTART tags,
+                against a per-symbol reference.
+cpr_freq        Phase accumulator, ramp table, update queue and derotation, bit for bit.
+cpr_freq_est    Differential sum, signal flag, CORDIC angle and loop update, bit for bit.
+cpr_modrem      Fourth powers, ring classes, the joint term U and the U shift at a switch lane.
+cpr_wiener      Scans, beat loop, rescale at a switch, restart and look-ahead window, bit for bit
+                at 48 lanes.
+cpr_unwrap      CORDIC root, cycle count across lanes and beats, and the pilot judgement.
+cpr_derot       Final derotation, quadrants, slicers, differential decoding and the output buffer.
+cpr_regs        Every register and the APPLY, CANCEL, RESTART and error rules of the APB4 port.
+cpr_monitors    Counters, saturation and the residual error window, against unbounded integers.
+=============== ========================================================================================
+
+Mutants
+-------
+
+``make mutants`` plants each deliberate test bug of ``dv/mutants/mutants.tsv`` in a copy of the RTL and runs
+the test named in its row. The bugs are never switches in the product. A mutant counts as caught when the
+test fails, including by the testbench's cycle watchdog, and a build error or a wall-clock time-out counts as
+not caught. A row may be waived only as an equivalent mutant, with its reason in the table.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs six top-level cases, written by the model for the 12-lane build, first on the RTL and then
+on a 12-lane netlist, either that of synthesis or the routed one. Every flip-flop starts at X, and the
+testbench checks that every control output and the output beat's flags are known once reset is released.
+The cell models carry no delays, so the run checks function and reset, not timing.
