@@ -253,7 +253,6 @@ class Engine:
         self._stats_cache = None
         self.mspe_window = WINDOW_RESET
         self.restart_pending = False
-        self.frame_seen = False
         self.access_index = 0
         self.last_restart = False
         self.monitor_events = []  # (beats of the segment counted, 'clear' or 'window')
@@ -406,10 +405,6 @@ class Engine:
             state = self._pending_state()
             value = int(self.sync)
             mask = 0xFFFF_FFFF
-            # SYNC is specified both as "a frame start seen since reset" and as the synchronized state a
-            # RESTART leaves, so it is checked only where the two agree
-            if self.sync != self.frame_seen:
-                mask &= ~STATUS_SYNC
             if self.restart_pending:
                 value |= STATUS_RESTART_PENDING
             elif self.last_restart and first_access:
@@ -488,11 +483,7 @@ class Engine:
     def _write_window(self, data, strb, settled):
         if strb & 1:
             self.mspe_window = data & WINDOW_MASK
-            self._monitor_event("window", settled, self.mspe_window)
-        elif not settled or self.monitor_values(self.segment_beats())["window_count"]:
-            # Whether a write without the low strobe restarts the window is not specified, so the window in
-            # progress is taken as unknown unless it is empty
-            self.window_unknown = True
+        self._monitor_event("window", settled, self.mspe_window)
 
     def monitor_values(self, counted):
         """Monitor registers after the first `counted` beats of the segment, with the events so far.
@@ -637,7 +628,6 @@ class Engine:
                     entry = settings_at(lane).pilot[(pos // spacing) % PILOT_DEPTH]
                     pilots.append((lane, entry & 3, (entry >> 2) & 3))
         if fs_lane is not None:
-            self.frame_seen = True
             symbol = settings_at(fs_lane)
             spacing = symbol.spacing
             for lane in range(fs_lane, LANES, spacing):

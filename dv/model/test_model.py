@@ -726,8 +726,29 @@ def test_restart_pending_status_and_second_write():
     assert [r.restart for r in engine.records[-2:]] == [True, False]
     status = engine.read(cm.ADDR_STATUS)
     assert not status.data & cm.STATUS_RESTART_PENDING and status.mask & cm.STATUS_RESTART_PENDING
-    # Unsynchronized again until the next frame start, which SYNC may or may not show
-    assert not engine.sync and not status.mask & cm.STATUS_SYNC
+    assert not status.data & cm.STATUS_SYNC and status.mask & cm.STATUS_SYNC
+
+
+def test_sync_follows_frame_starts_and_restart_beats():
+    x, y, _ = unpack_zero()
+    engine = cm.Engine()
+    engine.beat(0, x, y, 0)
+    assert engine.read(cm.ADDR_STATUS).data & cm.STATUS_SYNC == 0
+    engine.beat(0, x, y, 1 << 5)
+    assert engine.read(cm.ADDR_STATUS).data & cm.STATUS_SYNC
+    engine.write(cm.ADDR_CTRL, cm.CTRL_RESTART)
+    assert engine.read(cm.ADDR_STATUS).data & cm.STATUS_SYNC
+    engine.beat(0, x, y, 0)
+    assert engine.read(cm.ADDR_STATUS).data & cm.STATUS_SYNC == 0
+
+    # A frame start in the tagged beat counts as seen after it
+    engine.beat(0, x, y, 1)
+    engine.write(cm.ADDR_CTRL, cm.CTRL_RESTART)
+    engine.beat(0, x, y, 1 << 40)
+    status = engine.read(cm.ADDR_STATUS)
+    assert status.data & cm.STATUS_SYNC and status.mask & cm.STATUS_SYNC
+    engine.reset()
+    assert engine.read(cm.ADDR_STATUS).data & cm.STATUS_SYNC == 0
 
 
 def unpack_zero():
@@ -850,6 +871,17 @@ def test_new_register_rules():
     assert engine.write(cm.ADDR_MSPE_WINDOW, 5) == 0 and engine.read(cm.ADDR_MSPE_WINDOW).data == 5
     assert engine.write(cm.ADDR_EST, 5) == 1
     assert engine.read(cm.ADDR_STATUS).data == 2
+
+
+def test_window_write_without_low_strobe_restarts_the_window():
+    _, engine = restart_run(None, nbeats=200)
+    for _ in range(cm.SETTLED_ACCESS):
+        engine.read(cm.ADDR_ID)
+    assert engine.monitor_values(engine.segment_beats())["window_count"]
+    assert engine.write(cm.ADDR_MSPE_WINDOW, 0xFFFF_FFF2, 0xE) == 0
+    assert engine.read(cm.ADDR_MSPE_WINDOW).data == cm.WINDOW_RESET
+    assert engine.monitor_values(engine.segment_beats())["window_count"] == 0
+    assert all(engine.read(addr).mask == 0xFFFF_FFFF for addr in cm.WINDOW_MONITORS)
 
 
 def main():
