@@ -36,6 +36,8 @@ apply_rules             APPLY while unsynchronized, APPLY without a frame start,
 monitors                Slip and pilot-error counters, the residual pilot error window, CLEAR,    always
                         window writes and RESTART, with common slips, single-polarization
                         offsets and an all-zero stretch.
+window_strobes          Writes to ``MSPE_WINDOW`` with ``PSTRB[0]`` low keep W and restart a      always
+                        window in progress.
 lag_sweep               D of 0, 4 and 16, with β, D and the U shift switched at lanes 33 and 20. always
 diff_qpsk               Differential decoding of precoded QPSK.                                  always
 qam16_basic             16QAM, noise-free and at a moderate SNR.                                 always
