@@ -4,6 +4,7 @@ import argparse
 import json
 import pathlib
 import sys
+import zlib
 
 import numpy as np
 
@@ -297,9 +298,313 @@ def delta_register(step, spec):
     return step.get("delta")
 
 
+# Soak runs
+
+SOAK_GAPS = ((0.50, 0, 0), (0.22, 1, 2), (0.16, 3, 8), (0.09, 9, 40), (0.03, 41, 160))
+SOAK_RATES = {"read": 0.05, "costly_read": 0.004, "est_apply": 0.015, "cancel": 0.015, "refused": 0.015,
+              "restart": 0.004, "clear": 0.003, "window": 0.002, "shadow_only": 0.003}
+CHEAP_READS = [cm.ADDR_ID, cm.ADDR_CTRL, cm.ADDR_MODE, cm.ADDR_EST, cm.ADDR_DELTA, cm.ADDR_FREQ, cm.ADDR_QAM,
+               cm.ADDR_SIGNAL, cm.ADDR_RING_INNER, cm.ADDR_RING_OUTER, cm.ADDR_MSPE_WINDOW, 0x00C, 0x3F0]
+COSTLY_READS = [cm.ADDR_STATUS, *cm.MONITORS, cm.ADDR_DELTA_NOW]
+
+
+class Soak:
+    """One long run that mixes, at points drawn from one seed, everything a user does: frame runs of either
+    spacing and modulation starting at any lane, idle gaps near and far, settings applied and cancelled,
+    refused accesses, RESTART, CLEAR, window writes, reads and resets in mid-traffic.
+
+    The symbol settings of the shadow registers always describe the frame run that comes next, so that an
+    APPLY which lands at a frame start matches the transmitter. Decisions look at the model's control state,
+    which only steers the stimulus, and the expected values come from the model as in every other case.
+    """
+
+    def __init__(self, definition):
+        self.definition = definition
+        self.name = definition["name"]
+        self.seed = seed_number(definition["seed"])
+        self.rng = np.random.default_rng([self.seed, 7])
+        self.spec = definition["channel"]
+        self.soak = definition["soak"]
+        self.rates = dict(SOAK_RATES, **self.soak.get("rates", {}))
+        self.nbeats = self.soak["beats"]
+        self.builder = CaseBuilder(self.name, definition.get("cfg", {}).get("sink", "always") == "always")
+        self.engine = self.builder.engine
+        self.counts = {}
+
+    def draw(self, rate):
+        return self.rng.random() < rate
+
+    def count(self, what):
+        self.counts[what] = self.counts.get(what, 0) + 1
+
+    # Channel
+
+    def plan_runs(self):
+        low, high = self.soak["run_beats"]
+        runs = []
+        beat = int(self.rng.integers(0, 3))
+        while beat < self.nbeats:
+            runs.append({"beat": beat, "lane": int(self.rng.integers(0, cm.LANES)),
+                         "spacing": int(self.rng.choice(self.soak.get("spacings", [32, 64]))),
+                         "pilot_seed": int(self.rng.integers(1, 1 << 16)),
+                         "mod": str(self.rng.choice(self.soak["mods"]))})
+            beat += int(self.rng.integers(low, high + 1))
+        return runs
+
+    def make_channel(self):
+        spec = self.spec
+        symbols = self.nbeats * cm.LANES
+        frames = [ch.FrameRun(r["beat"] * cm.LANES + r["lane"], 64 * r["spacing"], r["spacing"], r["pilot_seed"])
+                  for r in self.runs]
+        slips = [(int(s), int(q)) for s, q in zip(self.rng.integers(0, symbols, self.soak.get("slips", 0)),
+                                                  self.rng.integers(1, 4, self.soak.get("slips", 0)))]
+        rotations = [(int(s), str(p), int(q)) for s, p, q in zip(
+            self.rng.integers(0, symbols, self.soak.get("pol_rotations", 0)),
+            self.rng.choice(["x", "y"], self.soak.get("pol_rotations", 0)),
+            self.rng.integers(1, 4, self.soak.get("pol_rotations", 0)))]
+        # a second frame-start bit above a real one, which is ignored, and now and then a stray one that
+        # resynchronizes the pilot count at a wrong place
+        marks = []
+        for run in self.runs[:self.soak.get("second_marks", 0)]:
+            if run["lane"] + 1 < cm.LANES:
+                marks.append(run["beat"] * cm.LANES + int(self.rng.integers(run["lane"] + 1, cm.LANES)))
+        marks += [int(v) for v in self.rng.integers(0, symbols, self.soak.get("stray_marks", 0))]
+        return ch.generate(
+            self.nbeats, self.seed, q_db=spec.get("q_db"), linewidth_t=spec.get("linewidth_t", 0.0),
+            freq=spec.get("delta", 0) / float(1 << 24), phase0=spec.get("phase0", 0.0), runs=frames,
+            slips=slips, pol_rotations=rotations, extra_marks=marks,
+            mods=[(r["beat"] * cm.LANES + r["lane"], r["mod"]) for r in self.runs], diff=spec.get("diff", False))
+
+    # Register programming
+
+    def random_estimator(self, full):
+        """Estimator settings for a program call: all of them when full, otherwise a random few."""
+        rng = self.rng
+        settings = {}
+        if full or self.draw(0.4):
+            settings["beta"] = ch.beta_from(float(rng.uniform(0.0, 4e-4)), float(rng.uniform(8.0, 18.0)))
+        if full or self.draw(0.5):
+            # past 16 the lag is taken as the largest
+            settings["lag"] = int(rng.integers(17, 32)) if self.draw(0.08) else int(rng.integers(0, 17))
+        if full or self.draw(0.3):
+            settings["u_shift"] = int(rng.integers(1, 5)) if self.draw(0.5) else int(rng.integers(6, 11))
+        if full or self.draw(0.3):
+            settings["delta"] = self.spec.get("delta", 0) + int(rng.integers(-1500, 1501))
+        if full or self.draw(0.3):
+            settings["loop"] = int(self.draw(0.7))
+            settings["gain"] = int(rng.integers(0, 8))
+            settings["keep_delta"] = int(self.draw(0.5))
+        if self.draw(0.1):
+            settings["signal"] = int(rng.choice([4, 16, 64]))
+        return settings
+
+    def symbol_settings(self, run, full):
+        """Symbol settings of a frame run. DIFF is drawn anew, the rest follows the run."""
+        settings = {"spacing": run["spacing"], "mod": run["mod"], "diff": int(self.draw(self.soak.get("diff", 0.3)))}
+        if full:
+            settings["pilot_seed"] = run["pilot_seed"]
+        if run["mod"] == "16qam" and self.draw(0.3):
+            settings["outer_shift"] = int(self.rng.integers(5, 8))
+            settings["slice_level"] = int(self.rng.integers(27, 34))
+        return settings
+
+    def program(self, settings, apply=True, run=None):
+        """Writes settings, and APPLY unless told not to. run names the frame run whose symbol settings
+        are among them."""
+        if run is not None:
+            self.shadow_run = run
+        self.builder.program(apply=apply, **settings)
+        if apply and self.pending_run is None and self.apply_state() != "unknown":
+            self.pending_run = self.shadow_run
+
+    def apply_state(self):
+        """'none', 'pending', 'tagged' or 'unknown' as the next access sees it."""
+        state = self.engine._pending_state()
+        if state == "pending" and self.engine.pending.tagged:
+            return "tagged"
+        return state
+
+    def control(self, data, strb=0xF):
+        """A CTRL write, with the run of the pending APPLY followed through CANCEL and APPLY."""
+        was = self.apply_state()
+        self.builder.write(cm.ADDR_CTRL, data, strb)
+        if not strb & 1:
+            return
+        if data & cm.CTRL_CANCEL:
+            self.count(f"cancel_{was}")
+            if was == "pending":
+                self.pending_run = None
+        elif data & cm.CTRL_APPLY and was == "none":
+            self.pending_run = self.shadow_run
+
+    def follow_apply(self):
+        """Notes the run of an APPLY that has finished."""
+        if self.engine.pending is None and self.pending_run is not None:
+            self.active_run = self.pending_run
+            self.pending_run = None
+
+    def target_run(self, beat):
+        """The frame run whose first frame start at or after this beat an APPLY written now would meet."""
+        later = [m for m in self.frame_beats if m >= beat]
+        return self.run_of(later[0]) if later else self.run_of(beat)
+
+    def symbols_for(self, run_index):
+        """Symbol settings that bring the shadow registers to a run, with its pilot table where needed."""
+        return self.symbol_settings(self.runs[run_index], self.shadow_run != run_index)
+
+    # Stimulus
+
+    def gap(self):
+        pick = self.rng.random()
+        for share, low, high in SOAK_GAPS:
+            if pick < share:
+                return int(self.rng.integers(low, high + 1))
+            pick -= share
+        return 0
+
+    def after_reset_access(self):
+        """The one access that starts with the first beat after a reset."""
+        kind = int(self.rng.integers(0, 4))
+        if kind == 0:
+            self.builder.read(cm.ADDR_STATUS)
+        elif kind == 1:
+            self.builder.write(cm.ADDR_EST, int(self.rng.integers(0, 17)) | (int(self.rng.integers(0, 16)) << 8))
+        elif kind == 2:
+            self.builder.write(cm.ADDR_CTRL, cm.CTRL_RESTART)
+        else:
+            self.builder.read(cm.ADDR_ID)
+
+    def random_accesses(self, target):
+        rates = self.rates
+        b = self.builder
+        if self.draw(rates["read"]):
+            addr = int(self.rng.choice(CHEAP_READS))
+            if self.draw(0.3):
+                addr = cm.ADDR_BETA + 4 * int(self.rng.integers(0, cm.BETA_DEPTH))
+            elif self.draw(0.3):
+                addr = cm.ADDR_PILOT + 4 * int(self.rng.integers(0, cm.PILOT_DEPTH))
+            b.read(addr)
+            self.count("read")
+        if self.draw(rates["costly_read"]):
+            b.read(int(self.rng.choice(COSTLY_READS)))
+            self.count("costly_read")
+        state = self.apply_state()
+        if state in ("pending", "tagged"):
+            # a tagged APPLY can be seen only until the next beat, so CANCEL it more often
+            if self.draw(0.3 if state == "tagged" else rates["cancel"]):
+                self.control(cm.CTRL_CANCEL)
+            elif self.draw(rates["refused"]):
+                # a shadow write while an APPLY is pending is refused, a second APPLY does nothing
+                if self.draw(0.5):
+                    b.write(int(self.rng.choice([cm.ADDR_EST, cm.ADDR_DELTA, cm.ADDR_MODE, cm.ADDR_BETA + 8,
+                                                 cm.ADDR_PILOT + 12])), int(self.rng.integers(0, 1 << 32)))
+                    self.count("refused_write")
+                else:
+                    self.control(cm.CTRL_APPLY)
+                    self.count("apply_again")
+        elif state == "none":
+            if self.draw(rates["est_apply"]):
+                self.program({**self.random_estimator(False), **self.symbols_for(target)}, run=target)
+                self.count("est_apply")
+            elif self.draw(rates["shadow_only"]):
+                if self.draw(0.3):
+                    # some byte lanes of an estimator register only
+                    addr = int(self.rng.choice([cm.ADDR_EST, cm.ADDR_FREQ, cm.ADDR_SIGNAL, cm.ADDR_BETA + 4 * int(
+                        self.rng.integers(0, cm.BETA_DEPTH))]))
+                    b.write(addr, int(self.rng.integers(0, 1 << 32)), int(self.rng.integers(0, 16)))
+                else:
+                    self.program(self.random_estimator(False), apply=False)
+                self.count("shadow_only")
+            elif self.draw(rates["cancel"]):
+                self.control(cm.CTRL_CANCEL)
+        if self.draw(rates["restart"]):
+            extra = 0
+            if self.draw(0.2):
+                extra |= cm.CTRL_CLEAR
+            if self.apply_state() != "unknown" and self.draw(0.2):
+                extra |= int(self.rng.choice([cm.CTRL_APPLY, cm.CTRL_CANCEL]))
+            self.control(cm.CTRL_RESTART | extra)
+            self.count("restart")
+        if self.draw(rates["clear"]):
+            self.control(cm.CTRL_CLEAR, 0xF if self.draw(0.9) else 0xE)
+            self.count("clear")
+        if self.draw(rates["window"]):
+            b.write(cm.ADDR_MSPE_WINDOW, int(self.rng.integers(0, 11)))
+            self.count("window")
+
+    def run_of(self, beat):
+        index = 0
+        while index + 1 < len(self.runs) and self.runs[index + 1]["beat"] <= beat:
+            index += 1
+        return index
+
+    def build(self):
+        self.runs = self.plan_runs()
+        chan = self.make_channel()
+        b = self.builder
+        self.frame_beats = [m for m in range(self.nbeats) if chan.frame_start[m]]
+
+        # the APPLY of each new run is written at a random beat after the last frame start of the run before
+        apply_at = [0]
+        for run in self.runs[1:]:
+            before = [m for m in self.frame_beats if m < run["beat"]]
+            low = before[-1] + 1 if before else 0
+            apply_at.append(int(self.rng.integers(low, run["beat"] + 1)))
+        reset_beats = set(int(v) for v in self.rng.integers(40, self.nbeats - 40, self.soak.get("resets", 0)))
+
+        self.shadow_run = None
+        self.pending_run = None
+        self.active_run = None
+        needs_program = True
+        for m in range(self.nbeats):
+            self.follow_apply()
+            target = self.target_run(m)
+            if m in reset_beats:
+                b.reset(int(self.rng.integers(2, 7)))
+                self.shadow_run = self.pending_run = self.active_run = None
+                self.count("reset")
+                self.after_reset_access()
+                b.beat(*chan.beat(m))
+                needs_program = True
+                continue
+            if needs_program:
+                self.program({**self.random_estimator(True), **self.symbols_for(target)}, run=target)
+                needs_program = False
+            elif m >= apply_at[target] and target not in (self.pending_run, self.active_run) \
+                    or target != self.pending_run and self.pending_run is not None:
+                # the next frame start belongs to a run whose settings are not applied yet
+                state = self.apply_state()
+                if state == "pending" and self.pending_run != target:
+                    self.control(cm.CTRL_CANCEL)
+                    state = self.apply_state()
+                if state == "none" and target != self.active_run:
+                    settings = self.symbols_for(target)
+                    if self.draw(0.5):
+                        settings.update(self.random_estimator(False))
+                    self.program(settings, run=target)
+                    self.count("run_apply")
+                else:
+                    self.random_accesses(target)
+            else:
+                self.random_accesses(target)
+            b.beat(*chan.beat(m), idle=self.gap())
+        out, expect = b.finish(self.definition.get("end_idle", 8))
+        print(f"{self.name}: " + ", ".join(f"{k} {v}" for k, v in sorted(self.counts.items())))
+        return b, chan, out, expect
+
+
+def seed_number(value):
+    """A seed given by a readable name is the CRC-32 of the name, kept positive for the testbench."""
+    if isinstance(value, str):
+        return zlib.crc32(value.encode()) & 0x7FFF_FFFF
+    return int(value)
+
+
 def build(definition):
+    if "soak" in definition:
+        return Soak(definition).build()
     name = definition["name"]
-    seed = definition.get("seed", 1)
+    seed = seed_number(definition.get("seed", 1))
     spec = definition["channel"]
     chan = make_channel(spec, seed)
     builder = CaseBuilder(name, definition.get("cfg", {}).get("sink", "always") == "always")
@@ -360,7 +665,7 @@ def write_case(definition, out_dir):
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "stim.txt").write_text("\n".join(builder.stim) + "\n")
     (folder / "expect.txt").write_text("\n".join(expect) + "\n")
-    cfg = {"sink": "always", "ready_pct": 100, "seed": definition.get("seed", 1), "watchdog": 5000,
+    cfg = {"sink": "always", "ready_pct": 100, "seed": seed_number(definition.get("seed", 1)), "watchdog": 5000,
            "check_latency": 0}
     cfg.update(definition.get("cfg", {}))
     (folder / "case.cfg").write_text("".join(f"{k}={v}\n" for k, v in cfg.items()))
