@@ -45,10 +45,33 @@ restart_on_shift_switch RESTART and a U-shift change of 8 up or down on one beat
                         40 cycles behind the previous beat: the cleared state wins
 beta_max_shift_rescale  every ``BETA`` at its largest value, so the state saturates before   always
                         a U-shift increase and after a decrease
+soak_random_mix_qpsk    30,000 beats of QPSK frame runs with every setting, APPLY, CANCEL,   random
+                        RESTART, CLEAR, refused access and six resets at random points
+                        (seed ``soak_qpsk_first``)
+soak_random_mix_16qam   the same mix with runs switching between QPSK and 16QAM and the      random
+                        slicer settings changed (seed ``soak_16qam_first``)
 ======================= ==================================================================== ===============
 
 The model refuses to write the four ``freq_loop_gaps``/``backpressure`` cases unless their expected files
 are identical, so a pass of all four shows that gaps and stalls do not change the output.
+
+The two soak cases are drawn from a named seed, whose number is the CRC-32 of the name, instead of being
+scripted. The model plans frame runs of 60 to 400 beats, each starting in a random lane with spacing 32 or 64,
+its own pilot table and, in the 16QAM case, its own modulation, and adds common slips, single-polarization
+offsets, second frame-start bits and a few stray ones. Before each beat it may then draw idle cycles (none in
+half the beats, 1 or 2, 3 to 8, 9 to 40 or up to 160), register reads, an APPLY of new estimator settings and
+DIFF, a CANCEL before or after tagging, a refused shadow write or second APPLY, a write of some byte lanes
+only, RESTART (alone or with CLEAR, APPLY or CANCEL), CLEAR, or a new ``MSPE_WINDOW``. The symbol settings in
+the shadow registers always describe the frame run whose frame start comes next, and the APPLY of a new run is
+written at a random beat between the last frame start of the old run and the first of the new one, after a
+CANCEL of any other APPLY still waiting. Six resets fall right after a beat with others in flight, and the
+first beat after each goes with one access in the first cycle out of reset, after which every setting is
+programmed again. The demapper is random throughout, so the model checks monitor, ``DELTA_NOW`` and ``STATUS``
+reads only on the bits that it can predict without knowing the stalls.
+
+The testbench runs register accesses only in the idle cycles before a beat, two cycles each, so a beat that
+follows an access is always far and no access completes in the cycle of an accepted beat. The soak does not
+cover those two cases.
 
 Target checks
 -------------

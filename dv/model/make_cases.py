@@ -419,10 +419,11 @@ class Soak:
 
     def apply_state(self):
         """'none', 'pending', 'tagged' or 'unknown' as the next access sees it."""
-        state = self.engine._pending_state()
-        if state == "pending" and self.engine.pending.tagged:
-            return "tagged"
-        return state
+        if self.engine.pending is None:
+            return "none"
+        if not self.engine.pending_certain():
+            return "unknown"
+        return "tagged" if self.engine.pending.tagged else "pending"
 
     def control(self, data, strb=0xF):
         """A CTRL write, with the run of the pending APPLY followed through CANCEL and APPLY."""
@@ -476,17 +477,17 @@ class Soak:
 
     def random_accesses(self, target):
         rates = self.rates
-        b = self.builder
+        builder = self.builder
         if self.draw(rates["read"]):
             addr = int(self.rng.choice(CHEAP_READS))
             if self.draw(0.3):
                 addr = cm.ADDR_BETA + 4 * int(self.rng.integers(0, cm.BETA_DEPTH))
             elif self.draw(0.3):
                 addr = cm.ADDR_PILOT + 4 * int(self.rng.integers(0, cm.PILOT_DEPTH))
-            b.read(addr)
+            builder.read(addr)
             self.count("read")
         if self.draw(rates["costly_read"]):
-            b.read(int(self.rng.choice(COSTLY_READS)))
+            builder.read(int(self.rng.choice(COSTLY_READS)))
             self.count("costly_read")
         state = self.apply_state()
         if state in ("pending", "tagged"):
@@ -496,7 +497,7 @@ class Soak:
             elif self.draw(rates["refused"]):
                 # a shadow write while an APPLY is pending is refused, a second APPLY does nothing
                 if self.draw(0.5):
-                    b.write(int(self.rng.choice([cm.ADDR_EST, cm.ADDR_DELTA, cm.ADDR_MODE, cm.ADDR_BETA + 8,
+                    builder.write(int(self.rng.choice([cm.ADDR_EST, cm.ADDR_DELTA, cm.ADDR_MODE, cm.ADDR_BETA + 8,
                                                  cm.ADDR_PILOT + 12])), int(self.rng.integers(0, 1 << 32)))
                     self.count("refused_write")
                 else:
@@ -511,7 +512,7 @@ class Soak:
                     # some byte lanes of an estimator register only
                     addr = int(self.rng.choice([cm.ADDR_EST, cm.ADDR_FREQ, cm.ADDR_SIGNAL, cm.ADDR_BETA + 4 * int(
                         self.rng.integers(0, cm.BETA_DEPTH))]))
-                    b.write(addr, int(self.rng.integers(0, 1 << 32)), int(self.rng.integers(0, 16)))
+                    builder.write(addr, int(self.rng.integers(0, 1 << 32)), int(self.rng.integers(0, 16)))
                 else:
                     self.program(self.random_estimator(False), apply=False)
                 self.count("shadow_only")
@@ -529,7 +530,7 @@ class Soak:
             self.control(cm.CTRL_CLEAR, 0xF if self.draw(0.9) else 0xE)
             self.count("clear")
         if self.draw(rates["window"]):
-            b.write(cm.ADDR_MSPE_WINDOW, int(self.rng.integers(0, 11)))
+            builder.write(cm.ADDR_MSPE_WINDOW, int(self.rng.integers(0, 11)))
             self.count("window")
 
     def run_of(self, beat):
@@ -541,7 +542,7 @@ class Soak:
     def build(self):
         self.runs = self.plan_runs()
         chan = self.make_channel()
-        b = self.builder
+        builder = self.builder
         self.frame_beats = [m for m in range(self.nbeats) if chan.frame_start[m]]
 
         # the APPLY of each new run is written at a random beat after the last frame start of the run before
@@ -560,18 +561,18 @@ class Soak:
             self.follow_apply()
             target = self.target_run(m)
             if m in reset_beats:
-                b.reset(int(self.rng.integers(2, 7)))
+                builder.reset(int(self.rng.integers(2, 7)))
                 self.shadow_run = self.pending_run = self.active_run = None
                 self.count("reset")
                 self.after_reset_access()
-                b.beat(*chan.beat(m))
+                builder.beat(*chan.beat(m))
                 needs_program = True
                 continue
             if needs_program:
                 self.program({**self.random_estimator(True), **self.symbols_for(target)}, run=target)
                 needs_program = False
-            elif m >= apply_at[target] and target not in (self.pending_run, self.active_run) \
-                    or target != self.pending_run and self.pending_run is not None:
+            elif (m >= apply_at[target] and target not in (self.pending_run, self.active_run)) \
+                    or (self.pending_run is not None and target != self.pending_run):
                 # the next frame start belongs to a run whose settings are not applied yet
                 state = self.apply_state()
                 if state == "pending" and self.pending_run != target:
@@ -587,10 +588,10 @@ class Soak:
                     self.random_accesses(target)
             else:
                 self.random_accesses(target)
-            b.beat(*chan.beat(m), idle=self.gap())
-        out, expect = b.finish(self.definition.get("end_idle", 8))
+            builder.beat(*chan.beat(m), idle=self.gap())
+        out, expect = builder.finish(self.definition.get("end_idle", 8))
         print(f"{self.name}: " + ", ".join(f"{k} {v}" for k, v in sorted(self.counts.items())))
-        return b, chan, out, expect
+        return builder, chan, out, expect
 
 
 def seed_number(value):
