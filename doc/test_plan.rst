@@ -73,6 +73,10 @@ The testbench runs register accesses only in the idle cycles before a beat, two 
 follows an access is always far and no access completes in the cycle of an accepted beat. The soak does not
 cover those two cases.
 
+Each soak case takes about 20 seconds under the simulator, its build included (``make check-one``), and
+about 50 seconds under Verilator as ``make verilator-steps`` runs it. Writing both adds about 75 seconds to
+``make cases``.
+
 Target checks
 -------------
 
