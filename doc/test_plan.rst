@@ -57,10 +57,34 @@ restart_on_shift_switch RESTART and a U-shift change of 8 up or down on one beat
                         cycles behind the previous beat. The cleared state wins.
 beta_max_shift_rescale  Every ``BETA`` at its largest value, so that the state saturates before  always
                         a U-shift increase and after a decrease.
+soak_random_mix_qpsk    30,000 beats of QPSK frame runs with every setting, APPLY, CANCEL,        random
+                        RESTART, CLEAR, refused accesses and six resets at random points (seed
+                        ``soak_qpsk_first``).
+soak_random_mix_16qam   The same mix with runs switching between QPSK and 16QAM and the slicer   random
+                        settings changed (seed ``soak_16qam_first``).
 ======================= ======================================================================== ===============
 
 The model writes the four ``freq_loop_gaps`` and ``freq_loop_backpressure`` cases only if their expected files
 are identical. A pass of all four therefore shows that gaps and stalls do not change the output.
+
+The two soak cases are not scripted. The model draws them from a named seed, whose number is the CRC-32 of
+the name. It plans frame runs of 60 to 400 beats, each starting in a random lane with a spacing of 32 or 64,
+its own pilot table and, in the 16QAM case, its own modulation, and adds common slips, single-polarization
+offsets, second frame-start bits and a few stray ones. Before each beat it may draw idle cycles (none in half
+the beats, otherwise 1 or 2, 3 to 8, 9 to 40 or up to 160), register reads, an APPLY of new estimator settings
+and DIFF, a CANCEL before or after tagging, a refused shadow write or second APPLY, a write of some byte lanes
+only, RESTART (alone or with CLEAR, APPLY or CANCEL), CLEAR, or a new ``MSPE_WINDOW``. The symbol settings in
+the shadow registers always describe the frame run whose frame start comes next. The APPLY of a new run is
+written at a random beat between the last frame start of the old run and the first of the new one, after a
+CANCEL of any other APPLY still waiting. Six resets fall right after a beat with others in flight. The first
+beat after each goes with one access in the first cycle out of reset, and then every setting is programmed
+again. The demapper is random throughout, so the model checks monitor, ``DELTA_NOW`` and ``STATUS`` reads
+only on the bits that it can predict without knowing the stalls.
+
+The testbench runs register accesses only in the idle cycles before a beat, two cycles each. A beat that
+follows an access is therefore always far, and no access completes in the cycle of an accepted beat. The soak
+does not cover those two cases. Each soak case takes about 20 seconds under the simulator and about 50
+seconds under Verilator.
 
 Target checks
 -------------
