@@ -88,7 +88,7 @@ The tools behind each step and their versions are listed in [tools/README.rst](t
 
 ## Measured results
 
-Every figure below was measured on the RTL of this version.
+Every figure below was measured on the RTL of release 1.0, by the make target named in its row.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -103,34 +103,33 @@ Every figure below was measured on the RTL of this version.
 | Differential QPSK, zero linewidth | BER about twice the coherent BER | ratio 2.003 (limit 2 ± 0.165 from the error counts), 0.74 dB | `make test` (`target_diff_qpsk_ratio`) |
 | Frequency loop pull-in, ±0.3 to ±0.98 Rs/8 | within about 40/μ beats | 11 of 11 cases, at most 122 beats at μ = 2^-5 (bound 1,280) and 330 at 2^-7 (bound 5,120) | `make test` (`target_freq_acquire_*`) |
 | Filter against the serial direct form, 48 lanes | within one output LSB | at most 0.75 LSB over β up to 255/256, D 0 to 16, noisy, noise-free and constant full-scale input, gaps near and far | `make test` (`model/test_model`, `model/filter_lsb_noise_free`) |
-| Standard-cell area, 48 lanes | under 0.45 mm2 | 0.2465 mm2 (filter 0.120), 1.69 million cells | `make synth` |
-| Filter multiplies | at most 10 per symbol per polarization | 7.08 (680 a beat, 14.2 per lane for both polarizations) | `make synth` |
-| Clock, 48 lanes, slow corner | 360 MHz | +45 ps with synthesis's placement estimate; -304 ps with ideal clocks and no buffer repair (known issue) | `make synth` |
-| Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 403,410 cells from synthesis, 449,661 after layout, 0.0634 mm2, 58.4 percent utilization; every one of 520,657 nets routed, 0 DRC violations; WC setup +315.0 ps and hold +43.3 ps, BC setup +1021.1 ps and hold +19.5 ps; 2.1 min synthesis and 16.1 min layout on 5 threads | `make pnr` |
+| Standard-cell area, 48 lanes | under 0.45 mm2 | 0.2463 mm2 (filter 0.120), 1.69 million cells | `make synth` |
+| Filter multiplies | at most 10 per symbol per polarization | 7.08 (680 a beat, 14.17 per lane for both polarizations) | `make synth` |
+| Clock, 48 lanes, slow corner | 360 MHz | met by +7.0 ps with the placement estimate of synthesis, missed by 270 ps with ideal clocks and no buffer repair (known issue) | `make synth` |
+| Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 403,368 cells from synthesis and 455,343 after layout, 0.0637 mm2 at 58.7 percent utilization. All 526,283 nets routed with 0 DRC violations. WC setup +290.0 ps and hold +51.8 ps, BC setup +1006.6 ps and hold +20.1 ps. The run took 2.5 min of synthesis and 17.2 min of layout on 4 threads | `make pnr` |
 | Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 21 minutes on 8 threads | `make equiv` (`EQUIV_NETLIST=build/pnr/out/cpr_top_layout.v EQUIV_STAGES=build/pnr/out/stages`) |
-| Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`) pass on the RTL and on the routed netlist (449,661 cells), every flip-flop starting at X and the testbench checking that every control output, the output beat's flags and lane vectors included, is known once reset is released; 14 of 14 checks in about a minute | `make gls` |
+| Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`) pass on the RTL and on the routed netlist (455,343 cells), every flip-flop starting at X. The testbench checks that every control output, the output beat's flags and lane vectors included, is known once reset is released. 14 of 14 checks passed in about a minute and a half | `make gls` |
 | Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,551 of 1,593), 96.2 percent of branches (750 of 780), no exclusions, 29 of 29 cover points | `make coverage` |
 | Formal proofs | lane order, nothing lost or duplicated, at most one correction per pilot | unbounded: stream order on the 4-lane skeleton, the pilot judgement at 12 and 48 lanes, the ingress slots at 48 lanes and the port rules of the 12-lane top; bounded to 54 cycles on the 12-lane top: each beat delivered exactly once, in order, lanes in place, and within 38 cycles while `out_ready` is high (known issue) | `make formal` |
 | Mutants | every deliberate test bug caught, at most two waived | 34 rows: 33 caught, 1 waived as equivalent (`wiener.1.1`, reason in the table) | `make mutants` |
 
-Per unit, `make synth` gives the following area and worst slack with ideal clocks and no buffer repair. A run
-takes about 7 minutes on 8 threads.
+Per unit, `make synth` gives the following area and worst slack with ideal clocks and no buffer repair. The
+run took 4.3 minutes on 8 threads.
 
 | Unit | Area (mm2) | Worst slack, ideal clocks |
 | --- | --- | --- |
-| filter | 0.120 | -304 ps (2,099 endpoints, the multiply-adds of the broadcast lanes, the lag term and the scans) |
-| unwrap | 0.030 | -51 ps (43 endpoints, CORDIC stages) |
-| modulation removal | 0.023 | +4 ps |
+| filter | 0.120 | -270 ps (2,042 endpoints, the multiply-adds of the late lanes, the lag term and the rescaled copy) |
+| unwrap | 0.030 | -53 ps (21 endpoints, CORDIC stages) |
+| modulation removal | 0.023 | -43 ps (24 endpoints) |
 | final derotation | 0.021 | met |
 | symbol delay lines | 0.026 | met |
 | frequency derotator | 0.016 | met |
-| frequency estimator | 0.009 | +30 ps |
+| frequency estimator | 0.009 | +6.5 ps |
 | ingress | 0.001 | met |
 | registers and monitors | 0.001 | met |
 
-The filter grew by 0.019 mm2 with the wider arithmetic, and the CORDIC of the unwrap unit by 0.006 mm2 with
-its restructured stages. The slack figures move by up to about 100 ps between runs of logically identical RTL
-(modulation removal showed -73 ps and the filter -236 ps in other runs of the same logic).
+These slacks move by up to about 100 ps between runs of logically similar RTL. Runs of earlier versions put
+the filter between -236 and -304 ps and modulation removal between -73 and +4 ps.
 
 ## Layout
 
@@ -144,13 +143,14 @@ The whole 12-lane build is routed in one run.
 
 ## Known issues
 
-- With ideal clocks and no buffer repair, the 48-lane netlist of `make synth` misses 360 MHz in the filter and
-  in the unwrap CORDIC (per-unit slack above). The best filter figure, after two attempts on the broadcast
-  path, was -236 ps. A bare multiply-add of the filter misses by 100 to 150 ps in this view, so moving selects
-  out of its way cannot close it. The restructured CORDIC stages met with +182 ps when the unit was
-  synthesized alone. Modulation removal is met in one run and missed in another, and a one-hot form of its
-  switch-lane select was tried and cost more than it saved. The placement estimate of synthesis meets the
-  clock, and the routed 12-lane build meets it at both corners.
+- With ideal clocks and no buffer repair, the 48-lane netlist of `make synth` misses 360 MHz in the filter
+  (-270 ps), the unwrap CORDIC (-53 ps) and modulation removal (-43 ps). The best filter figure, after two
+  attempts on the broadcast path, was -236 ps on an earlier version. A bare multiply-add of the filter misses
+  by 100 to 150 ps in this view, so moving selects out of its way cannot close it. The restructured CORDIC
+  stages met with +182 ps when the unit was synthesized alone. Modulation removal was met in an earlier run,
+  and a one-hot form of its switch-lane select was tried and cost more than it saved. The placement estimate
+  of synthesis meets the clock by only +7.0 ps in this run, and the routed 12-lane build meets it at both
+  corners.
 - In `target_offsets_mid_p64/target`, 2 of the 84 single-polarization offsets of the RTL cases (2.4 percent,
   limit 2) move the good polarization for one pilot interval. The rule does this in about 1.9 percent of quarter-turn
   offsets at Q = 9 dB (model, 40,000 events), so the limit is met with little margin and a group of 84 offsets
@@ -162,12 +162,19 @@ The whole 12-lane build is routed in one run.
   The unbounded proof did not converge, and beyond 54 cycles the result rests on the unbounded proof of the
   4-lane skeleton and the argument that every unit stage advances under the same enable.
 - Before placement the reset tree is not yet buffered, so the floorplan repair of the layout flow sees a false
-  recovery violation of about 15 ns and resizes many gates (some 54,000, +0.2 percent of area, in a run on an
-  earlier version of the RTL). The routed result meets recovery. The smallest margin of the layout is the BC
-  hold slack on the symbol delay lines.
+  recovery violation of about 16 ns and resizes 59,637 gates (+0.1 percent of area). The routed result meets
+  recovery. The smallest margin of the layout is the BC hold slack (+20.1 ps) on the register-to-register
+  shifts of the filter scans and the symbol delay lines.
 - The equivalence check runs with the glitch rule of the checker off, because with it on the checker gives no
   answer at the reset synchronizer. The function of the netlist is proved, but glitches on the clock and reset nets
   are not checked. If `make equiv` reaches its own time limit, only the checker's parent process is stopped.
 - Gate-level simulation uses the cell models without delays, so it checks function and reset behaviour, not
   timing. The cases `regs_all` and `regs_new` cannot be written for 12 lanes, because their expected STATUS
   reads hold only at 48 lanes.
+- Under Verilator the flip-flops start from random values, and a flip-flop behind the synchronized reset is
+  reset only by a falling edge of that reset or by a clock edge. When the synchronizer's output starts at 0,
+  it never falls, so those flip-flops hold random values until the first clock edge, and the reset checks at
+  that edge fail (for example `a_pready_low_in_reset`). A reset in silicon acts on its level, and the 4-state
+  simulator and gate-level runs see the X to 0 edge, so this is a gap of the 2-state simulation alone. The
+  Verilator runs of `make coverage` use seed 1, for which the output starts at 1. With seeds 4, 5, 8, 9, 10
+  and 41, `noise_free_qpsk` fails at the first clock edge in this way.
