@@ -107,7 +107,7 @@ Every figure below was measured on the RTL of release 1.0, by the make target na
 | Filter multiplies | at most 10 per symbol per polarization | 7.08 (680 a beat, 14.17 per lane for both polarizations) | `make synth` |
 | Clock, 48 lanes, slow corner | 360 MHz | met by +7.0 ps with the placement estimate of synthesis, missed by 270 ps with ideal clocks and no buffer repair (known issue) | `make synth` |
 | Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 403,368 cells from synthesis and 455,343 after layout, 0.0637 mm2 at 58.7 percent utilization. All 526,283 nets routed with 0 DRC violations. WC setup +290.0 ps and hold +51.8 ps, BC setup +1006.6 ps and hold +20.1 ps. The run took 2.5 min of synthesis and 17.2 min of layout on 4 threads | `make pnr` |
-| Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 28 minutes on 8 threads, with the netlist simulation running beside it | `make equiv` (`EQUIV_NETLIST=build/pnr/out/cpr_top_layout.v EQUIV_STAGES=build/pnr/out/stages`) |
+| Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 28 minutes on 8 threads, on a machine shared with other runs | `make equiv` (`EQUIV_NETLIST=build/pnr/out/cpr_top_layout.v EQUIV_STAGES=build/pnr/out/stages`) |
 | Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`) pass on the RTL and on the routed netlist (455,343 cells), every flip-flop starting at X. The testbench checks that every control output, the output beat's flags and lane vectors included, is known once reset is released. 14 of 14 checks passed in about a minute and a half | `make gls` |
 | Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,551 of 1,593), 96.2 percent of branches (750 of 780), no exclusions, 29 of 29 cover points | `make coverage` |
 | Formal proofs | lane order, nothing lost or duplicated, at most one correction per pilot | unbounded: stream order on the 4-lane skeleton, the pilot judgement at 12 and 48 lanes, the ingress slots at 48 lanes and the port rules of the 12-lane top; bounded to 54 cycles on the 12-lane top: each beat delivered exactly once, in order, lanes in place, and within 38 cycles while `out_ready` is high (known issue) | `make formal` |
