@@ -232,9 +232,9 @@ minute, so the depth is 54. For longer traffic the result rests on the 4-lane sk
 unbounded, and on the argument that every unit stage is the same enabled shift register and that the stall
 depends only on the output buffer.
 
-With two jobs, ``make formal`` passed all 12 runs in 9 minutes 35 seconds of wall time. The runs of the top
-took 73 s (``prove``), 155 s (``bmc``), 163 s (``bmc_counts``) and 120 s (``cover``), and the longest run
-is ``cpr_slip.prove_full`` at 383 s.
+In the ``make ci`` run of this version on 8 cores, all 12 runs passed. The runs of the top took 125 s
+(``prove``), 200 s (``bmc``), 244 s (``bmc_counts``) and 179 s (``cover``), and ``cpr_slip.prove_full`` took
+132 s.
 
 Coverage
 --------
@@ -253,8 +253,9 @@ only the top's ports:
 * the APB and reset cases
 
 ``dv/tb/cover_points.txt`` lists each point with its reason and the cases that hit it, and the run fails if
-one is missed. The reset points come only from ``reset_mid_traffic`` and ``restart_mid_traffic``. No APB
-access is under way while ``rst_ni`` itself is low, so an access held through the reset pulse is not covered.
+one is missed. The reset points come from the cases that reset the engine (``reset_mid_traffic``,
+``restart_mid_traffic`` and the two soak cases). No APB access is under way while ``rst_ni`` itself is low,
+so an access held through the reset pulse is not covered.
 
 Unit testbenches
 ----------------
