@@ -61,8 +61,9 @@ that register are described in `doc/interface.rst`. The release does not include
 
 `make ci` is the test command. It runs the checks of the first table below and closes with a line
 `N passed, M failed`. CI runs it through `.ci/run`, which first installs the Debian and Python packages it
-needs, and it takes about 15 minutes on 8 cores. Each check leaves its log under `build/results/`. A failing
-test listed in `dv/known_issues.txt` is reported but does not fail the run.
+needs. In a clean clone of this version on 8 cores, `.ci/run` took 19 minutes (1,116 s) and ended with 280
+passed and 1 failed, the failure being the listed known issue. Each check leaves its log under
+`build/results/`. A failing test listed in `dv/known_issues.txt` is reported but does not fail the run.
 
 | Target | What it runs |
 | --- | --- |
@@ -109,7 +110,8 @@ Every figure below was measured on the RTL of release 1.0, by the make target na
 | Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 403,368 cells from synthesis and 455,343 after layout, 0.0637 mm2 at 58.7 percent utilization. All 526,283 nets routed with 0 DRC violations. WC setup +290.0 ps and hold +51.8 ps, BC setup +1006.6 ps and hold +20.1 ps. The run took 2.5 min of synthesis and 17.2 min of layout on 4 threads | `make pnr` |
 | Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 28 minutes on 8 threads, on a machine shared with other runs | `make equiv` (`EQUIV_NETLIST=build/pnr/out/cpr_top_layout.v EQUIV_STAGES=build/pnr/out/stages`) |
 | Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`) pass on the RTL and on the routed netlist (455,343 cells), every flip-flop starting at X. The testbench checks that every control output, the output beat's flags and lane vectors included, is known once reset is released. 14 of 14 checks passed in about a minute and a half | `make gls` |
-| Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,551 of 1,593), 96.2 percent of branches (750 of 780), no exclusions, 29 of 29 cover points | `make coverage` |
+| Mixed use, 30,000 beats a case | bit-exact against the model, no hang (cycle watchdog) | both soak cases pass, each with random backpressure and gaps, settings, APPLY, CANCEL, RESTART, CLEAR, refused accesses and six resets | `make test` (`soak_random_mix_*`) |
+| Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,559 of 1,601), 96.2 percent of branches (754 of 784), no exclusions, 29 of 29 cover points | `make coverage` |
 | Formal proofs | lane order, nothing lost or duplicated, at most one correction per pilot | unbounded: stream order on the 4-lane skeleton, the pilot judgement at 12 and 48 lanes, the ingress slots at 48 lanes and the port rules of the 12-lane top; bounded to 54 cycles on the 12-lane top: each beat delivered exactly once, in order, lanes in place, and within 38 cycles while `out_ready` is high (known issue) | `make formal` |
 | Mutants | every deliberate test bug caught, at most two waived | 34 rows: 33 caught, 1 waived as equivalent (`wiener.1.1`, reason in the table) | `make mutants` |
 
