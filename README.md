@@ -43,7 +43,8 @@ that register are described in `doc/interface.rst`. The release does not include
   per symbol.
 - A joint-polarization finite-lag Wiener filter with a run-time lag of 0 to 16 and look-ahead across near
   gaps. It uses Brent-Kung scans with β^(2^s) weights and one single-cycle beat loop, takes a 20-bit
-  coefficient table from registers, carries six guard bits and stays within one output LSB of the direct form.
+  coefficient table from registers, carries six guard bits and stays within one output LSB of the direct form
+  in the 48-lane build.
 - A pipelined CORDIC root with the cycle count carried across lanes, and pilot-aided slip correction with a
   quadrant per polarization and up to three pilots a beat. Each pilot is judged as a common rotation of both
   polarizations or as a rotation of one of them, by the margin of the best pair of separate rotations over
