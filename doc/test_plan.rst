@@ -24,7 +24,9 @@ backpressure_random     Random ``out_ready``.                                   
 wait_valid_sink         A demapper that raises ready only after valid.                           wait_valid
 reset_mid_traffic       Reset with beats in flight, and a beat and an APB access in the first    always
                         cycle after reset.
-restart_mid_traffic     RESTART with traffic, twice in a row, with and without ``KEEP_DELTA``,    always
+reset_frame_status      A STATUS read in the first cycle after reset while the first beat        always
+                        carries a frame start, and SYNC after that beat.
+restart_mid_traffic     RESTART with traffic, twice in a row, with and without ``KEEP_DELTA``,   always
                         together with an APPLY, and in the first cycle after a reset.
 all_zero                All-zero input for many beats.                                           always
 negative_axis_crossing  The unwrapped phase crosses the negative real axis between lane 47 and   always
@@ -33,10 +35,10 @@ frame_starts            Frame starts in several lanes, two in one beat and a dis
                         lane 8 (pilots at lanes 0, 8 and 40), with a spacing of 64.
 apply_rules             APPLY while unsynchronized, APPLY without a frame start, CANCEL, the     always
                         PSLVERR cases and PSTRB.
-monitors                Slip and pilot-error counters, the residual pilot error window, CLEAR,    always
+monitors                Slip and pilot-error counters, the residual pilot error window, CLEAR,   always
                         window writes and RESTART, with common slips, single-polarization
                         offsets and an all-zero stretch.
-window_strobes          Writes to ``MSPE_WINDOW`` with ``PSTRB[0]`` low keep W and restart a      always
+window_strobes          Writes to ``MSPE_WINDOW`` with ``PSTRB[0]`` low keep W and restart a     always
                         window in progress.
 lag_sweep               D of 0, 4 and 16, with β, D and the U shift switched at lanes 33 and 20. always
 diff_qpsk               Differential decoding of precoded QPSK.                                  always
@@ -57,7 +59,7 @@ restart_on_shift_switch RESTART and a U-shift change of 8 up or down on one beat
                         cycles behind the previous beat. The cleared state wins.
 beta_max_shift_rescale  Every ``BETA`` at its largest value, so that the state saturates before  always
                         a U-shift increase and after a decrease.
-soak_random_mix_qpsk    30,000 beats of QPSK frame runs with every setting, APPLY, CANCEL,        random
+soak_random_mix_qpsk    30,000 beats of QPSK frame runs with every setting, APPLY, CANCEL,       random
                         RESTART, CLEAR, refused accesses and six resets at random points (seed
                         ``soak_qpsk_first``).
 soak_random_mix_16qam   The same mix with runs switching between QPSK and 16QAM and the slicer   random

@@ -181,8 +181,7 @@ The whole 12-lane build is routed in one run.
   simulator and gate-level runs see the X to 0 edge, so this is a gap of the 2-state simulation alone. The
   Verilator runs of `make coverage` use seed 1, for which the output starts at 1. With seeds 4, 5, 8, 9, 10
   and 41, `noise_free_qpsk` fails at the first clock edge in this way.
-- Three cases are not checked at the top level. The testbench runs register accesses only in idle cycles
-  before a beat, so no access completes in the cycle of an accepted beat (for example a CANCEL or CLEAR
-  against the beat it races). The model cannot predict the answer to a CANCEL or shadow write in the cycles
-  where an APPLY may be finishing, so the soak cases leave those cycles out. No case reads STATUS in the
-  first cycle after reset while the first beat carries a frame start.
+- Two kinds of access are not checked at the top level. The testbench runs register accesses only in idle
+  cycles before a beat, so no access completes in the cycle of an accepted beat (for example a CANCEL or
+  CLEAR against the beat it races). The model cannot predict the answer to a CANCEL or shadow write in the
+  cycles where an APPLY may be finishing, so the soak cases leave those cycles out.
