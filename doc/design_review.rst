@@ -278,8 +278,8 @@ were run on this RTL and passed.
        the 18 beats before the switch are still added to the loaded value, so a load during pull-in does not
        land exactly on ``DELTA``.
      - low
-     - None in the RTL, which does what the interface specifies. The interface does not yet tell software to
-       set ``KEEP_DELTA`` before an APPLY while the loop runs.
+     - None in the RTL, which does what the interface specifies. The interface now tells software to set
+       ``KEEP_DELTA`` before an APPLY that is not meant to move Δ while the loop runs.
      - ``freq_loop_edge`` and ``freq_loop_gaps_a``, which switch with ``KEEP_DELTA`` 0 and 1.
    * - 28
      - The plan allowed one frame-start bit a beat, and the engine acts on the lowest one. In
