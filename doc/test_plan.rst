@@ -234,9 +234,9 @@ minute, so the depth is 54. For longer traffic the result rests on the 4-lane sk
 unbounded, and on the argument that every unit stage is the same enabled shift register and that the stall
 depends only on the output buffer.
 
-In the ``make ci`` run of this version on 8 cores, all 12 runs passed. The runs of the top took 125 s
-(``prove``), 200 s (``bmc``), 244 s (``bmc_counts``) and 179 s (``cover``), and ``cpr_slip.prove_full`` took
-132 s.
+In the ``make ci`` run of this version on 8 cores, all 12 runs passed. The runs of the top took 143 s
+(``prove``), 239 s (``bmc``), 269 s (``bmc_counts``) and 207 s (``cover``), and ``cpr_slip.prove_full`` took
+148 s.
 
 Coverage
 --------

@@ -62,7 +62,7 @@ that register are described in `doc/interface.rst`. The release does not include
 
 `make ci` is the test command. It runs the checks of the first table below and closes with a line
 `N passed, M failed`. CI runs it through `.ci/run`, which first installs the Debian and Python packages it
-needs. In a clean clone of this version on 8 cores, `.ci/run` took 19 minutes (1,116 s) and ended with 280
+needs. In a clean clone of this version on 8 cores, `.ci/run` took 20 minutes (1,187 s) and ended with 282
 passed and 1 failed, the failure being the listed known issue. Each check leaves its log under
 `build/results/`. A failing test listed in `dv/known_issues.txt` is reported but does not fail the run.
 
