@@ -1,0 +1,265 @@
+Butterfly equalizer design
+==========================
+
+The equalizer is a 2x2 butterfly of fractionally spaced complex FIR filters. Each output polarization is
+the sum of one filter on the X samples and one on the Y samples, so the four filters together undo a
+polarization rotation, polarization-mode dispersion, residual chromatic dispersion and filtering. It sits
+after the dispersion compensator and the timing recovery, which deliver two samples per symbol, and before
+the carrier recovery engine, which takes one symbol per sample. It adapts by CMA, which needs no carrier
+phase, or by DD, which needs one and gets it from a small carrier tracker of its own.
+
+::
+
+                 +-----------+    +-------------------+    +-----------+
+   in beat ----->| ingress   |--->| butterfly FIR     |--->| output    |----> out beat
+   2L X + 2L Y   | history,  |    | 4 filters, N taps |    | round,    |      L X + L Y symbols
+   samples       | windows   |    | 2L outputs        |    | skid      |
+                 +-----+-----+    +---------+---------+    +-----------+
+                       |                    | subset outputs (L/3 per polarization)
+                       |                    v
+                       |          +-------------------+
+                       |          | tracker and error |  frequency, beat phase, CMA or DD error
+                       |          +---------+---------+
+                       |  input windows     |  errors, rounded outputs, X-Y phase
+                       +------------------> v
+                                  +-------------------+    +-----------+
+                                  | correlator        |--->| tap bank  |----> taps to the FIR
+                                  | window sums       |    | update    |
+                                  +-------------------+    +-----------+
+   APB4 ----> registers and monitors (settings at window boundaries, tap access, counters)
+
+The whole pipeline advances under one enable, as in the carrier recovery engine. The output stage holds a
+two-entry buffer, and when it is full the stall register stops every unit in the next cycle, together with
+``in_ready_o``. The data path takes 7 advancing cycles. The adaptation path hangs off it and runs in the
+same advancing cycles, so what it computes depends on beats and not on cycles.
+
+Units
+-----
+
+=================== ================= ============================================================ =========
+Unit                Instance          Job                                                          Latency
+=================== ================= ============================================================ =========
+Ingress             ``cpr_eq_ingress`` handshake, N - 2 samples of history, beat count, window       1
+                                      tags, the window's settings and AUTO's count
+Butterfly FIR       ``cpr_eq_fir``    4N complex products per output, one carry-save tree per      4
+                                      output component
+Output              ``cpr_eq_output`` rounding, saturation, two-entry buffer, stall request         2
+Tracker and error   ``cpr_eq_error``  frequency, phase accumulator, beat phase, slicer, CMA or DD   32
+                                      error, quantization
+Correlator          ``cpr_eq_grad``   delay-matched input windows, gradient, window sums and the   8
+                                      window's decisions
+Tap bank            ``cpr_eq_taps``   accumulators, update, leakage, saturation, reload, Y-row     8
+                                      reinitialization and X-Y alignment, pending span, tap access
+Registers           ``cpr_eq_regs``   APB4 slave, settings, tap port, monitors, status             \-
+=================== ================= ============================================================ =========
+
+The tracker, correlator and tap bank budgets add up with the ingress and the FIR to 53 advancing cycles,
+within K = 56, so an update is always formed before its report beat arrives.
+
+Windows and settings
+~~~~~~~~~~~~~~~~~~~~
+
+Ingress counts the beats of the window in progress. When it accepts a window's first beat it takes a copy of
+the register settings, works out whether the window uses the DD error (from the mode and AUTO's count), and
+tags the beat. Every unit downstream keeps its own copy, which it loads from ingress's copy when the tagged
+beat reaches it. A window is at least 64 beats long and the deepest unit is less than 64 advancing cycles
+behind ingress, so ingress's copy never changes while a tagged beat is still on its way. Ingress also flags
+the acceptance of a window's last beat, which opens the pending span, and of beat K of a window, the report
+beat of the window before it.
+
+Before the first beat the copy follows the registers in every cycle, which is how a setting takes effect at
+once.
+
+Arithmetic
+----------
+
+Every value is an integer. rnd(v, s) = floor((v + 2^(s-1)) / 2^s) for s > 0 and v for s = 0, which rounds
+half up. sat(v, w) clamps v to the signed range of w bits, -2^(w-1) to 2^(w-1) - 1. ``>>>`` is an arithmetic
+shift, which floors. A complex product is formed in full, (a + jb)(c + jd) = (ac - bd) + j(ad + bc), and
+conj negates the imaginary part. An operation on a complex value acts on both parts.
+
+Butterfly FIR
+~~~~~~~~~~~~~
+
+With x(i) and y(i) the input samples by sample number (zero before the first beat after reset) and T_f(k) the
+12-bit taps, the full-precision outputs of lane n of beat m are
+
+::
+
+   Y_X(m, n) = sum over k = 0 .. N-1 of  T_XX(k) x(2Lm + 2n + 1 - k) + T_XY(k) y(2Lm + 2n + 1 - k)
+   Y_Y(m, n) = sum over k = 0 .. N-1 of  T_YX(k) x(2Lm + 2n + 1 - k) + T_YY(k) y(2Lm + 2n + 1 - k)
+
+The sum reads N - 2 samples of the previous beat at most, and nothing of the next, so lane L - 1 is complete
+when its own beat arrives. The centre tap c = (N - 1) / 2 multiplies sample 2Lm + 2n + 1 - c, which is even
+because N mod 4 = 3, and for N = 11 this is sample 2(Lm + n - 2), symbol Lm + n - 2.
+
+A tap is T = sat(rnd(H, 12), 12) of its 24-bit accumulator H, so unity is 1024. Y needs 25 bits. The output
+symbol is o = sat(rnd(Y, 10), 8).
+
+Subset
+~~~~~~
+
+Errors and gradients use the subset lanes 6i and 6i + 1, i = 0 .. L/6 - 1, in the order 0, 1, 6, 7, 12, ...
+(subset index j gives lane 6 floor(j / 2) + j mod 2). For each subset lane and polarization the tracker takes
+p = sat(rnd(Y, 8), 10), which is the output in quarter output LSB.
+
+Fourth power
+~~~~~~~~~~~~
+
+The tracker raises complex values v of 10-bit parts to the fourth power in one fixed way, pow4(v):
+
+::
+
+   a = v * v                          (parts of up to 20 bits)
+   w = sat(rnd(a, 7), 12)
+   b = w * w
+   pow4(v) = rnd(b, 8)                (parts of up to 17 bits)
+
+A fourth-power sum over the beat is sat(sum, 20). For QPSK at the nominal level (45 per axis) a term is
+about 990 in magnitude.
+
+In 16QAM only symbols of the inner and outer rings take part. A symbol p is on the inner ring when
+|p|^2 < 16 ``RING.INNER`` and on the outer ring when |p|^2 >= 16 ``RING.OUTER``. In QPSK every symbol takes
+part.
+
+Frequency
+~~~~~~~~~
+
+For pair i of polarization P (subset symbols 2i and 2i + 1) the differential is d = p(2i + 1) conj p(2i),
+reduced to u = sat(rnd(d, 8), 10). The pair takes part when both its symbols do. The beat's frequency sum is
+E = sat(sum of pow4(u) over the pairs that take part, both polarizations, 20). A smoother of 30-bit parts
+follows it across beats with the shift a = ``TRACK.SMOOTH``:
+
+::
+
+   F = F + (((E << 8) - F) >>> a)
+
+ω is a 16-bit signed value in 2^-18 turn a symbol. When |Fr| + |Fi| >= ``TRACK_THRESHOLD`` for
+(Fr, Fi) = F >>> 8, ω is the CORDIC angle of (Fr, Fi) (see "CORDIC"), and otherwise it keeps its value. F is
+updated by the beat before ω is taken, so ω of beat m already includes beat m. F and ω are 0 after reset.
+
+Phase accumulator and beat phase
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Φ is an 18-bit phase in 2^-18 turn, 0 after reset. Beat m uses its own ω, with lane angle
+φ0(n) = (Φ + n ω) mod 2^18 for output lane n, and then Φ = (Φ + L ω) mod 2^18.
+
+A phase φ rotates through the engine's sine and cosine table at index i = rnd(φ, 8) mod 1024, which gives
+(c, s) with amplitude 2047. Derotation by φ is
+
+::
+
+   rot(v, φ) = ( rnd(v.re c + v.im s, 11),  rnd(v.im c - v.re s, 11) )
+
+For each subset symbol r = rot(p, φ0(n)), and for each polarization the beat phase sum is
+S = sat(sum of pow4(sat(r, 10)) over the symbols that take part, 20). When |Sr| + |Si| >= ``TRACK_THRESHOLD``,
+θ = the CORDIC angle of (-Sr, -Si), and otherwise θ keeps its value (0 after reset). The minus sign is
+there because a correctly derotated QPSK symbol, and a 16QAM symbol of the inner or outer ring, has a negative
+real fourth power. θ is in 2^-18 turn, within plus or minus an eighth of a turn. The carrier phase of lane n
+is φ(n) = (φ0(n) + θ) mod 2^18 for its polarization.
+
+The X-Y phase difference of the beat is δ = θ_X - θ_Y taken as a signed 16-bit value (its low 16 bits), which
+wraps it to plus or minus an eighth of a turn.
+
+CORDIC
+~~~~~~
+
+The angle of a 20-bit vector is the one of the carrier recovery engine's CORDIC (design document, section
+"Root and cycle count"), kept at its full 16-bit z: 0 for a zero vector, else z read as a signed 16-bit
+number. In 2^-16 turn this is the angle. Taken as 2^-18 turn it is a quarter of the angle, which is the
+fourth root that ω and θ need.
+
+Errors
+~~~~~~
+
+CMA, with R2 = ``R2.QPSK`` or ``R2.QAM16``:
+
+::
+
+   e = p (|p|^2 - 16 R2)
+   e_q = sat(rnd(e, TRACK.CMA_SHIFT), 8)
+
+DD: z = rot(p, φ(n)) is sliced per axis. In QPSK the decision is D = 4 ``DD_LEVEL.QPSK`` with the sign of
+the axis (0 counts as positive). In 16QAM, with A = 4 ``DD_LEVEL.QAM16``, it is A with the sign of the axis
+when the magnitude of the axis is below 2A, and 3A with that sign otherwise. The decision d is turned forward
+by the carrier phase and taken from p:
+
+::
+
+   t = ( rnd(d.re c - d.im s, 11),  rnd(d.re s + d.im c, 11) )     with (c, s) of φ(n)
+   e_q = sat(p - t, 8)
+
+Since p = rot(p, -φ) up to rounding, this is the error (z - d) e^(jφ) turned back. A window uses the CMA
+error or the DD error as its mode says. For square constellations a quarter-turn error of θ turns the
+decision with it and leaves e unchanged, so the tracker needs no quadrant.
+
+Correlator and window sums
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Over the beats of a window, with e_X and e_Y the quantized errors of subset lane n and x, y the input
+samples:
+
+::
+
+   g_XX(k) = sum of e_X conj x(2Lm + 2n + 1 - k)        g_XY(k) = sum of e_X conj y(2Lm + 2n + 1 - k)
+   g_YX(k) = sum of e_Y conj x(2Lm + 2n + 1 - k)        g_YY(k) = sum of e_Y conj y(2Lm + 2n + 1 - k)
+
+The window also sums
+
+========== ====================================================================================
+Sum        Terms, over every beat of the window and every subset lane n
+========== ====================================================================================
+W_E        |e_X|^2 + |e_Y|^2
+P_in       |x(2Lm + 2n + 1)|^2 + |y(2Lm + 2n + 1)|^2, the newest input sample of the lane
+P_X, P_Y   |o_X|^2 and |o_Y|^2 of the output symbols
+C_0        o_X(n) conj o_Y(n)
+C_+        o_X(6i + 1) conj o_Y(6i), once per pair
+C_-        o_X(6i) conj o_Y(6i + 1), once per pair
+Δ          δ, once per beat
+========== ====================================================================================
+
+and keeps ω of its last beat. With g = log2 G:
+
+* The window is a loss of signal (LOS) when (P_in >> g) < ``LOS``.
+* The output is low when the mode is CMA or AUTO and (P_X >> g) < ``FLOOR`` or (P_Y >> g) < ``FLOOR``.
+* The window is degenerate when it uses the CMA error, ``RHO`` is not 0, the window before it did not
+  reinitialize, and for some lag l, with c = C_l >>> g, 256 (c.re^2 + c.im^2) > ``RHO`` (P_X >> g)(P_Y >> g).
+* The mean X-Y difference is Δ >>> g, a signed 16-bit value.
+
+A frozen window makes only the LOS decision.
+
+Update
+~~~~~~
+
+An update of a window that is not frozen is formed from the accumulators H as they stand after the window's
+last beat, with μ = ``STEP.MU_CMA`` or ``STEP.MU_DD`` for the window's error and λ = ``STEP.LAMBDA``:
+
+1. LOS: no change, leakage included. Counted in ``LOS_COUNT``.
+2. Otherwise, low output: the centre spike (the window *reloads*). Counted in ``RELOAD_COUNT``.
+3. Otherwise every tap steps, with leak = 0 when λ = 0 and H >>> λ otherwise:
+
+   ::
+
+      H = sat(H - ((g + leak) >>> μ), 24)
+
+   Then, if the window is degenerate, the Y row is rebuilt from the stepped X row by the unitary
+   constraint, H_YY(k) = conj H_XX(N - 1 - k) and H_YX(k) = -conj H_XY(N - 1 - k), each part saturated to 24
+   bits (the window *reinitializes*, counted in ``DEGEN_COUNT``). Otherwise, when ``CTRL.XY_ALIGN`` is set,
+   the Y row turns by the window's mean X-Y difference D:
+
+   ::
+
+      H.re = sat(H.re - ((D H.im) >>> (15 + XY_SHIFT)), 24)
+      H.im = sat(H.im + ((D H.re) >>> (15 + XY_SHIFT)), 24)
+
+   with both right-hand sides taken from the stepped value. A positive D means the X output leads, and the
+   step turns the Y output towards it. The factor 2^-15 stands in for 2π 2^-18, so the step is about 1.27
+   2^-XY_SHIFT of D.
+4. A ``TAP_RESET`` inside the window's pending span replaces the result with the centre spike.
+
+The LOS window is counted even when frozen. ``WINDOW_COUNT`` counts every window.
+
+CMA restores the gain that a small turn changes, and the turn moves only the Y row, so the X output keeps
+its phase and Y follows it in every mode. Leakage keeps the taps of the out-of-band half of the fractionally
+spaced filters from drifting, and the LOS rule keeps a long loss of signal from leaking the taps to zero,
+from where CMA could not restart. A zero output in CMA is caught by the floor and reloaded.
