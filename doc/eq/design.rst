@@ -91,7 +91,8 @@ With x(i) and y(i) the input samples by sample number (zero before the first bea
 
 The sum reads N - 2 samples of the previous beat at most, and nothing of the next, so lane L - 1 is complete
 when its own beat arrives. The centre tap c = (N - 1) / 2 multiplies sample 2Lm + 2n + 1 - c, which is even
-because N mod 4 = 3, and for N = 11 this is sample 2(Lm + n - 2), symbol Lm + n - 2.
+because N mod 4 = 3. It is sample 2(Lm + n - (N - 3) / 4), so output lane n of beat m is symbol
+Lm + n - (N - 3) / 4, which for N = 11 is Lm + n - 2.
 
 A tap is T = sat(rnd(H, 12), 12) of its 24-bit accumulator H, so unity is 1024. Y needs 25 bits. The output
 symbol is o = sat(rnd(Y, 10), 8).
@@ -110,7 +111,7 @@ The tracker raises complex values v of 10-bit parts to the fourth power in one f
 
 ::
 
-   a = v * v                          (parts of up to 20 bits)
+   a = v * v                          (parts of up to 21 bits)
    w = sat(rnd(a, 7), 12)
    b = w * w
    pow4(v) = rnd(b, 8)                (parts of up to 17 bits)
@@ -126,7 +127,9 @@ Frequency
 ~~~~~~~~~
 
 For pair i of polarization P (subset symbols 2i and 2i + 1) the differential is d = p(2i + 1) conj p(2i),
-reduced to u = sat(rnd(d, 8), 10). The pair takes part when both its symbols do. The beat's frequency sum is
+reduced to u = sat(rnd(d, 8), 10). Note that u saturates its parts once |p| passes about 90 output LSB, so the
+tracker is specified for outputs of up to 64 LSB per axis, which covers the nominal 45 with room for noise.
+R2 and the DD levels are chosen within that range. The pair takes part when both its symbols do. The beat's frequency sum is
 E = sat(sum of pow4(u) over the pairs that take part, both polarizations, 20). A smoother of 30-bit parts
 follows it across beats with the shift a = ``TRACK.SMOOTH``:
 
@@ -220,10 +223,13 @@ C_-        o_X(6i) conj o_Y(6i + 1), once per pair
 
 and keeps ω of its last beat. With g = log2 G:
 
-* The window is a loss of signal (LOS) when (P_in >> g) < ``LOS``.
+* The window is a loss of signal (LOS) when (P_in >> g) < ``LOS``. P_in >> g is the input power of one beat,
+  summed over the subset lanes.
 * The output is low when the mode is CMA or AUTO and (P_X >> g) < ``FLOOR`` or (P_Y >> g) < ``FLOOR``.
 * The window is degenerate when it uses the CMA error, ``RHO`` is not 0, the window before it did not
-  reinitialize, and for some lag l, with c = C_l >>> g, 256 (c.re^2 + c.im^2) > ``RHO`` (P_X >> g)(P_Y >> g).
+  reinitialize, and for some lag l, 256 (c.re^2 + c.im^2) > ``RHO`` (P_X >> g)(P_Y >> g), where
+  c = C_0 >>> g for lag 0 and c = (2 C_l) >>> g for lags + and -, whose sums have one term a pair where
+  the powers have two.
 * The mean X-Y difference is Δ >>> g, a signed 16-bit value.
 
 A frozen window makes only the LOS decision.
@@ -236,11 +242,14 @@ last beat, with μ = ``STEP.MU_CMA`` or ``STEP.MU_DD`` for the window's error an
 
 1. LOS: no change, leakage included. Counted in ``LOS_COUNT``.
 2. Otherwise, low output: the centre spike (the window *reloads*). Counted in ``RELOAD_COUNT``.
-3. Otherwise every tap steps, with leak = 0 when λ = 0 and H >>> λ otherwise:
+3. Otherwise every tap steps, with leak = 0 when λ = 0 and rnd(H, λ) otherwise:
 
    ::
 
-      H = sat(H - ((g + leak) >>> μ), 24)
+      H = sat(H - rnd(g + leak, μ), 24)
+
+   The step is rounded, not floored, so that a large μ leaves the taps where they are instead of walking
+   them down by half an LSB a window.
 
    Then, if the window is degenerate, the Y row is rebuilt from the stepped X row by the unitary
    constraint, H_YY(k) = conj H_XX(N - 1 - k) and H_YX(k) = -conj H_XY(N - 1 - k), each part saturated to 24
@@ -249,15 +258,20 @@ last beat, with μ = ``STEP.MU_CMA`` or ``STEP.MU_DD`` for the window's error an
 
    ::
 
-      H.re = sat(H.re - ((D H.im) >>> (15 + XY_SHIFT)), 24)
-      H.im = sat(H.im + ((D H.re) >>> (15 + XY_SHIFT)), 24)
+      H.re = sat(H.re - rnd(D H.im, 15 + t), 24)
+      H.im = sat(H.im + rnd(D H.re, 15 + t), 24)
 
-   with both right-hand sides taken from the stepped value. A positive D means the X output leads, and the
-   step turns the Y output towards it. The factor 2^-15 stands in for 2π 2^-18, so the step is about 1.27
-   2^-XY_SHIFT of D.
+   with t = max(``STEP.XY_SHIFT``, 1) and both right-hand sides taken from the stepped value. A positive D
+   means the X output leads, and the step turns the Y output towards it. The factor 2^-15 stands in for
+   2π 2^-18, so the step is about 1.27 2^-t of D. The turn of one window lands at the report beat, so most
+   of the next window is still measured on the old taps. With G = 64 a step of 1.27 D would overshoot and
+   grow, which is why t is at least 1.
 4. A ``TAP_RESET`` inside the window's pending span replaces the result with the centre spike.
 
 The LOS window is counted even when frozen. ``WINDOW_COUNT`` counts every window.
+
+A window whose update reloaded or reinitialized, and a window that was a loss of signal, raise a restart
+event of AUTO's count at its report beat (see the interface document, section "Modes").
 
 CMA restores the gain that a small turn changes, and the turn moves only the Y row, so the X output keeps
 its phase and Y follows it in every mode. Leakage keeps the taps of the out-of-band half of the fractionally

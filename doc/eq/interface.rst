@@ -64,8 +64,9 @@ Samples are numbered in the order they were accepted, so sample s of beat m is s
 polarization, where L is the number of lanes. Cycles without an accepted beat carry no sample. Before the
 first beat after reset every sample counts as zero, which is the history that the first beat's early lanes
 see. Output lane n of beat m is symbol Lm + n - 2, because the centre tap of lane n falls on sample
-2(Lm + n) - 4 (see the design document, section "Butterfly FIR"). With the centre spike loaded and
-noise-free input, lane n of output beat m therefore equals sample 2(Lm + n) - 4 exactly.
+2(Lm + n) - 4 (see the design document, section "Butterfly FIR", which gives the offset for other N). With
+the centre spike loaded and noise-free input, lane n of output beat m therefore equals sample 2(Lm + n) - 4
+exactly.
 
 Stream protocol
 ---------------
@@ -114,8 +115,10 @@ Modes
 ``CTRL.MODE`` selects the error. In CMA every window uses the CMA error, in DD the DD error. In AUTO the
 first ``WINDOW.AUTO`` windows that are not frozen use CMA and the rest DD. The count starts again from zero
 at a window that starts in AUTO after a window that did not, and at the first window that starts after a
-restart event. A restart event is a ``COMMAND.TAP_RESET`` write, or a formed update that reloaded the centre
-spike or reinitialized the Y row. ``MODE`` = 3 acts as DD. The tracker runs in every mode, so that it has
+restart event. A restart event is a ``COMMAND.TAP_RESET`` write, or the report beat of a window that reloaded
+the centre spike, reinitialized the Y row or was a loss of signal. The report beat of window j falls inside
+window j + 1, so such a window restarts the count from window j + 2 on, whatever the gaps. ``MODE`` = 3 acts
+as DD. The tracker runs in every mode, so that it has
 settled when DD starts.
 
 ``CTRL.FREEZE`` holds the taps. A frozen window forms no update, its gradient is discarded and it starts no
@@ -139,7 +142,8 @@ Taps
 
 The equalizer keeps 4N tap accumulators, each a 24-bit signed real and imaginary part with unity at 2^22.
 The FIR uses the rounded top bits of each, so the tap set that filters a beat is the one in the accumulators
-when that beat is accepted, including a change made in the same cycle. After reset and after a tap reset the
+when that beat is accepted, including a change made in the same cycle. A change made while that beat waits in
+a stall reaches only the beats accepted after it. After reset and after a tap reset the
 accumulators hold the centre spike, with h_XX(c) = h_YY(c) = 2^22 for c = (N - 1) / 2 and every other tap 0.
 
 Software reaches the accumulators through ``TAP_INDEX``, ``TAP_RE`` and ``TAP_IM``. Tap index f N + k
@@ -196,9 +200,9 @@ Offset      Name               Access Description
 0x008       ``COMMAND``        WO     tap reset and counter clear, reads as zero
 0x00C       ``R2``             RW     CMA radii
 0x010       ``DD_LEVEL``       RW     DD decision levels
-0x014       ``STEP``           RW     step sizes, leakage, X-Y step, CMA error shift
+0x014       ``STEP``           RW     step sizes, leakage, X-Y step
 0x018       ``WINDOW``         RW     window length and AUTO's CMA windows
-0x01C       ``TRACK``          RW     frequency smoother
+0x01C       ``TRACK``          RW     frequency smoother and CMA error shift
 0x020       ``TRACK_THRESHOLD`` RW    tracker hold threshold
 0x024       ``RING``           RW     16QAM ring thresholds of the tracker
 0x028       ``LOS``            RW     loss-of-signal threshold
@@ -239,7 +243,7 @@ Register       Bits    Field             Reset    Description
 ``STEP``       4:0     MU_CMA            8        CMA step shift
 ``STEP``       12:8    MU_DD             8        DD step shift
 ``STEP``       20:16   LAMBDA            0        leakage shift, 0 for no leakage
-``STEP``       27:24   XY_SHIFT          2        X-Y alignment step shift
+``STEP``       27:24   XY_SHIFT          2        X-Y alignment step shift, 0 acts as 1
 ``STEP``       31:28   reserved          0
 ``WINDOW``     2:0     GLOG              0        G = 2^(6 + GLOG), values above 4 act as 4
 ``WINDOW``     15:8    AUTO              16       CMA windows of AUTO
@@ -248,8 +252,10 @@ Register       Bits    Field             Reset    Description
 ``TRACK_THRESHOLD`` 19:0 THRESHOLD       64       least ``|re| + |im|`` of a fourth-power sum that moves ω or θ
 ``RING``       15:0    INNER             1100     inner ring when ``|p|^2 < 16 INNER``
 ``RING``       31:16   OUTER             3100     outer ring when ``|p|^2 >= 16 OUTER``
-``LOS``        19:0    THRESHOLD         16       loss of signal when the window's mean input power is below
-``FLOOR``      19:0    THRESHOLD         64       reload when a polarization's mean output power is below
+``LOS``        19:0    THRESHOLD         16       loss of signal when the window's input power per beat,
+                                                  summed over the subset lanes, is below
+``FLOOR``      19:0    THRESHOLD         64       reload when a polarization's output power per beat,
+                                                  summed over the subset lanes, is below
 ``RHO``        7:0     RHO               128      degeneracy when ``|C|^2 > RHO/256 P_X P_Y``, 0 turns the
                                                   test off
 ``TAP_INDEX``  6:0     INDEX             0        f N + k; an index of 4N or more makes ``TAP_RE`` and
@@ -268,8 +274,9 @@ Register       Bits    Field             Reset    Description
 
 Before the first beat, ``STATUS`` shows the register values, so MODE, DD (MODE 1, 3, or AUTO with
 ``WINDOW.AUTO`` = 0) and FROZEN follow ``CTRL`` at once. ``ERROR_POWER`` is the sum of the squared
-quantized errors of both polarizations over the window's subset symbols. The four counters saturate at
-2^16 - 1, and ``COMMAND.CLEAR`` and reset clear them. ``BEAT_COUNT``, ``ERROR_POWER`` and ``OMEGA`` are not
+quantized errors of both polarizations over the window's subset symbols. ``DEGEN_COUNT``, ``LOS_COUNT`` and
+``RELOAD_COUNT`` saturate at 2^16 - 1 and ``WINDOW_COUNT`` wraps at 2^32. ``COMMAND.CLEAR`` and reset clear
+all four. ``BEAT_COUNT``, ``ERROR_POWER`` and ``OMEGA`` are not
 cleared by ``CLEAR``. ``COMMAND`` bits are actions, so a write with both bits low does nothing.
 
 Reset

@@ -1,0 +1,163 @@
+Equalizer design review
+=======================
+
+The plan of the equalizer was reviewed before any design work by reviewers who had no part in it and who had
+only the requirements and the plan. Its five faults (E1 to E5) were fixed in the plan. The detailed design,
+with its arithmetic, window timing and register rules, then had a review of its own before its RTL, again by
+a reviewer who had only the requirements and the design documents. For every failing case the design was
+changed unless the table gives the reason for none, and the last column names the test or run that covers
+it.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - The FIR as first written, y(n) = Σ h(k) x(2n - k + c), reads samples 2n + 5, so lanes 46 and 47 need
+       four samples of the next beat. Waiting for them makes the latency depend on gaps, and the causal
+       alternative puts the centre spike between symbols.
+     - high
+     - The causal form y(n) = Σ h(k) x(2n + 1 - k) with N - 2 samples of history. The centre tap lands on an
+       even sample, and output lane n of beat m is symbol 48m + n - 2.
+     - ``centre_spike_back_to_back`` and ``centre_spike_gapped``: noise-free input with the centre spike,
+       back to back and with gaps, bit-exact against the input delayed by two symbols, lanes 46 and 47
+       included; the FIR unit testbench.
+   * - E2
+     - θ = arg(Σ z^4) / 4 lands an eighth of a turn off, because correctly derotated QPSK and inner or outer
+       16QAM symbols have a negative real fourth power. DD decisions then become coin tosses.
+     - high
+     - θ = arg(-S) / 4, the carrier recovery engine's sign convention.
+     - ``auto_switch_qpsk_freq``, ``auto_switch_16qam_freq``, ``register_switch_cma_dd_qpsk`` and
+       ``register_switch_cma_dd_16qam``: DD from a converged CMA state with a frequency offset and phase
+       noise, output SNR does not fall at the switch; the error unit testbench.
+   * - E3
+     - CMA and per-polarization DD leave each output row's phase free. A retarder
+       diag(e^(jπ/8), e^(-jπ/8)) gives outputs an eighth of a turn apart, and the carrier recovery engine's
+       joint fourth-power estimate then cancels.
+     - high
+     - Each window the tap bank turns the Y row by a fraction of the mean X-Y phase difference, so Y follows
+       X. The residual X-Y phase is a stated target.
+     - ``retarder_xy_phase`` and ``random_unitary_xy_phase``, with the X-Y phase measured by the target check,
+       and the model's X-Y phase test.
+   * - E4
+     - Leakage during a long loss of signal drives the taps to zero. Zero taps give zero error and zero
+       gradient, so CMA never restarts when the signal returns.
+     - high
+     - No update, leakage included, in a window whose input power is below a threshold (counted). In CMA and
+       AUTO the centre spike is reloaded when output power falls below a floor while input power is normal.
+     - ``loss_of_signal_return``: many windows without signal mid-stream, taps unchanged (read back), output
+       recovers, counters as the model says.
+   * - E5
+     - With G = K_u a pause lets window j + 1's update overwrite window j's pending one. A tap write or tap
+       reset in the pending span is overwritten by a set formed from the old taps.
+     - medium
+     - G > K_u. Tap writes are refused with PSLVERR while an update is pending. A tap reset or a degeneracy
+       reinitialization replaces the pending set and lands on the same beat.
+     - ``pending_tap_write_and_reset``: tap write and tap reset in the pending span and a long input pause at
+       a window end, against the model; the tap bank unit testbench.
+
+Review of the detailed design
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - AUTO's count restarted at the first window after an update was formed. Formation comes 53 advancing
+       cycles after a window's last beat, so with WINDOW.AUTO = 1 and a reload in window 0, window 1 ran DD
+       on a continuous stream and CMA after a pause of 60 idle cycles, for the same accepted beats.
+     - high
+     - The restart event of a reload or reinitialization is raised at the window's report beat, which falls
+       inside the next window whatever the gaps, so the count restarts from window j + 2.
+     - ``gap_stall_same_a`` to ``_c`` (same stimulus under three gap patterns, identical output), and the
+       ingress unit testbench.
+   * - R2
+     - The degeneracy test at lags + and - never fired at the default RHO = 128, because those sums have one
+       term a pair while the powers have two. A perfect lag-1 degeneracy at nominal QPSK gives
+       256 |c|^2 = 2.7e11 against RHO P_X P_Y = RHO 4.2e9.
+     - high
+     - The lag sums are doubled before the test.
+     - The correlator unit testbench, with a Y row shifted by one symbol.
+   * - R3
+     - A tap write or tap reset that completes while an accepted beat waits in a stall would have reached
+       that beat if the FIR read the accumulators when the pipeline moved on.
+     - medium
+     - The FIR's tap register is loaded only at acceptance, from the accumulators' next value. The interface
+       says that a change during a stall reaches only later beats.
+     - The tap bank unit testbench.
+   * - R4
+     - A floored step H - ((g + leak) >>> μ) walks every tap by half an LSB a window. At μ = 31 any negative
+       gradient steps by -1, so the taps drift by a tenth of unity in 0.15 s at G = 64.
+     - medium
+     - The step, the leak and the X-Y turn are rounded.
+     - The tap bank unit testbench at μ = 31 (taps stay put).
+   * - R5
+     - A Y row equal to the X row shifted by four taps (two symbols) still fits the taps, and lags of two
+       symbols are not correlated, so that degeneracy goes unseen.
+     - medium
+     - None. The specification names lags -1, 0 and +1, and the subset pairs give exactly those. The
+       acquisition target checks every end state of 100 random channels for degeneracy.
+     - The model's acquisition test (``test_targets_model``).
+   * - R6
+     - The X-Y turn at XY_SHIFT = 0 and G = 64 is unstable. The turn lands 56 beats into the next window, and
+       the loop's poles reach |z| = 1.056.
+     - low
+     - XY_SHIFT = 0 acts as 1, which puts the poles at 0.75.
+     - The tap bank unit testbench.
+   * - R7
+     - The differential u saturates per part above 64 LSB per axis, which biases ω (75 MHz at 70 LSB per axis
+       and 10 degrees a symbol).
+     - low
+     - None in the arithmetic. The tracker is specified for outputs of up to 64 LSB per axis, and the R2 and DD
+       levels are chosen in that range.
+     - Design document, section "Frequency".
+   * - R8
+     - The fourth power's first product needs 21 bits, not 20 (v = (-512, -512) gives 2^19).
+     - low
+     - The width was corrected.
+     - The error unit testbench at full scale and ``full_scale_input``.
+   * - R9
+     - Loss-of-signal windows used up AUTO's CMA windows, so a new channel after a long loss was met in DD with
+       stale taps.
+     - low
+     - A loss-of-signal window is a restart event of AUTO's count.
+     - ``loss_of_signal_return``.
+   * - R10
+     - The CMA error shift was placed in two registers.
+     - low
+     - The register map was corrected (``TRACK.CMA_SHIFT``).
+     - ``register_map``.
+   * - R11
+     - LOS and FLOOR were called mean powers, but they compare per-beat sums over the subset lanes.
+     - low
+     - The wording was corrected.
+     - ``loss_of_signal_return``.
+   * - R12
+     - The symbol offset of two holds only for 11 taps.
+     - low
+     - The offset is stated as (N - 3) / 4 symbols.
+     - Design document, section "Butterfly FIR".
+   * - R13
+     - A 16-bit window count saturates after 11.7 ms at G = 64.
+     - low
+     - ``WINDOW_COUNT`` is 32 bits and wraps.
+     - ``register_map``.
+
+The reviewer also worked the latency budget against K (53 advancing cycles of 56), the pending span across
+stalls and long pauses, every width of the arithmetic apart from the two above, the CMA and DD gradient signs,
+the X-Y turn's sign, the θ convention and the frequency estimate's sign and range, and found them sound. The
+reviewer did not simulate the accuracy, acquisition or tracking targets.
