@@ -21,7 +21,7 @@ MAKE_CASES ?= $(PYTHON) dv/model/make_cases.py --out $(CASES)
 MAKE_TARGETS ?= $(PYTHON) dv/model/targets.py --out $(CASES)
 CHECK_TARGETS ?= $(PYTHON) dv/model/check_targets.py
 MODEL_TEST ?= $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/test_model.py
-KNOWN_ISSUES ?= dv/known_issues.txt
+KNOWN_ISSUES ?= dv/known_issues.txt dv/eq/known_issues.txt
 TB_LIST ?= dv/tb/tb.f
 TB_TOP ?= tb_cpr_top
 CASE_ARG ?= +case_dir=
@@ -29,12 +29,16 @@ CASE_ARG ?= +case_dir=
 # Units whose mutants run in CI
 MUTANT_UNITS ?= ingress regs freq freq_est modrem wiener unwrap derot monitors
 
-# Shipped builds
-BUILD_NAMES := full layout
+# Shipped builds, the engine's and the equalizer's
+BUILD_NAMES := full layout eq_full eq_layout
 top_full := cpr_top
 list_full := $(RTL_DIR)/cpr.f
 top_layout := cpr_top_layout
 list_layout := $(RTL_DIR)/cpr_layout.f
+top_eq_full := cpr_eq_top
+list_eq_full := $(RTL_DIR)/eq/cpr_eq.f
+top_eq_layout := cpr_eq_top_layout
+list_eq_layout := $(RTL_DIR)/eq/cpr_eq_layout.f
 
 VERILATOR_WAIVERS := lint/verilator.vlt
 SLANG_WAIVERS := lint/slang.f
@@ -65,7 +69,7 @@ top_files := -F $(RTL_DIR)/cpr.f -F $(TB_LIST)
 RESULTS := $(PYTHON) scripts/results.py --dir $(RESULTS_DIR)
 RECORD := $(RESULTS) run --quiet --timeout $(STEP_TIMEOUT)
 JUDGE := $(RESULTS) judge
-SUMMARY := $(RESULTS) summary --known $(KNOWN_ISSUES)
+SUMMARY := $(RESULTS) summary $(addprefix --known ,$(KNOWN_ISSUES))
 
 FORMAT_FILES = $(shell find rtl dv -name "*.sv" -o -name "*.svh" | sort)
 
@@ -79,6 +83,7 @@ ci:
 	-@$(MAKE) --no-print-directory -k lint-steps elab-steps
 	-@$(MAKE) --no-print-directory -k test-steps
 	-@$(MAKE) --no-print-directory coverage-steps
+	-@$(MAKE) --no-print-directory eq-coverage-steps
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) formal-steps
 	-@$(MAKE) --no-print-directory mutant-steps
 	@$(SUMMARY)
@@ -112,11 +117,12 @@ elab-%:
 
 # Simulation
 test:
-	@rm -rf $(RESULTS_DIR)/top $(RESULTS_DIR)/model $(RESULTS_DIR)/unit
+	@rm -rf $(RESULTS_DIR)/top $(RESULTS_DIR)/model $(RESULTS_DIR)/unit $(RESULTS_DIR)/eq_top \
+	  $(RESULTS_DIR)/eq_model $(RESULTS_DIR)/eq_unit
 	-@$(MAKE) --no-print-directory -k test-steps
-	@$(SUMMARY) top model unit
+	@$(SUMMARY) top model unit eq_top eq_model eq_unit
 
-test-steps: test-top test-targets test-model test-units
+test-steps: test-top test-targets test-model test-units eq-test-steps
 
 # The model writes one folder per case, and the testbench gets +case_dir=FOLDER. Every testbench prints
 # TEST PASSED or TEST FAILED.
@@ -187,14 +193,20 @@ verilator-steps:
 # One test on a given RTL folder, for mutants: make check-one TEST=top/<case> or TEST=unit/<name>
 test_kind = $(firstword $(subst /, ,$(TEST)))
 test_name = $(lastword $(subst /, ,$(TEST)))
-one_top = $(if $(filter top,$(test_kind)),$(TB_TOP),tb_$(test_name))
-one_files = $(if $(filter top,$(test_kind)),$(top_files),$(call unit_files,$(test_name)))
-one_arg = $(if $(filter top,$(test_kind)),$(CASE_ARG)$(CASES)/$(test_name),$(call args_$(test_name),$(BUILD)/vectors))
+one_top = $(if $(filter top,$(test_kind)),$(TB_TOP),$(if $(filter eq_top,$(test_kind)),$(EQ_TB_TOP),tb_$(test_name)))
+one_files = $(if $(filter top,$(test_kind)),$(top_files),$(if $(filter eq_top,$(test_kind)),$(eq_top_files),\
+  $(if $(filter eq_unit,$(test_kind)),$(call eq_unit_files,$(test_name)),$(call unit_files,$(test_name)))))
+one_arg = $(if $(filter top,$(test_kind)),$(CASE_ARG)$(CASES)/$(test_name),\
+  $(if $(filter eq_top,$(test_kind)),$(CASE_ARG)$(EQ_CASES)/$(test_name),\
+  $(if $(filter eq_unit,$(test_kind)),$(call eq_unit_args,$(test_name),$(BUILD)/vectors),\
+  $(call args_$(test_name),$(BUILD)/vectors))))
 
 check-one:
 	@mkdir -p $(BUILD)/vectors
 	@$(RECORD) build -- $(call sim_build_check,$(one_files),$(one_top))
 	@$(if $(filter unit,$(test_kind)),$(if $(vectors_$(test_name)),$(call vectors_$(test_name),$(BUILD)/vectors)))
+	@$(if $(filter eq_unit,$(test_kind)),$(if $(call eq_vectors,$(test_name)),$(PYTHON) \
+	  $(call eq_vectors,$(test_name)) --out $(BUILD)/vectors))
 	@echo "$(test_name) $(SEED) $(one_arg)" >$(BUILD)/one.txt
 	@$(call sim_batch,$(BUILD)/one,$(BUILD)/one.txt,$(one_files),$(one_top))
 	@$(JUDGE) test $(BUILD)/one.txt $(BUILD)/one
@@ -206,8 +218,12 @@ mutants:
 	@$(SUMMARY) mutant
 
 mutant-steps:
-	@$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --results $(RESULTS_DIR)/mutant \
+	-@$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --results $(RESULTS_DIR)/mutant \
 	  --build $(BUILD)/mutants --cases $(CASES) --jobs $(JOBS)
+	@[ -s $(EQ_BUILD)/top/list.txt ] || $(MAKE) --no-print-directory eq-cases
+	@$(PYTHON) scripts/mutants.py --table $(EQ_MUTANT_TABLE) run --units "$(EQ_MUTANT_UNITS)" \
+	  --results $(RESULTS_DIR)/mutant --build $(BUILD)/mutants --cases $(CASES) --eq-cases $(EQ_CASES) \
+	  --jobs $(JOBS)
 
 # Synthesis of the full build at the slow corner, outside CI. The units stay apart in the netlist for the
 # area table. Their insides are flattened, because keeping every filter multiply apart cost the filter a
@@ -412,3 +428,121 @@ format-check:
 
 clean:
 	rm -rf $(BUILD)
+
+# Butterfly equalizer
+# The equalizer has its own cases, testbench, unit testbenches, model checks, coverage and proofs. Its
+# results go to the groups eq_top, eq_unit, eq_model and eq_coverage, next to the engine's.
+EQ_BUILD ?= $(BUILD)/eq
+EQ_CASES ?= $(EQ_BUILD)/cases
+EQ_TB_LIST ?= dv/eq/tb/tb.f
+EQ_TB_TOP ?= tb_cpr_eq_top
+EQ_MAKE_CASES ?= $(PYTHON) dv/eq/model/make_cases.py --out $(EQ_CASES)
+EQ_TARGETS ?= $(PYTHON) dv/eq/model/eq_targets.py
+EQ_MODEL_TESTS ?= dv/eq/model/test_cases_model.py dv/eq/model/test_targets_model.py
+EQ_MUTANT_TABLE ?= dv/eq/mutants.tsv
+EQ_MUTANT_UNITS ?= eq_ingress eq_fir eq_output eq_error eq_grad eq_taps eq_regs
+eq_top_files = -F $(RTL_DIR)/eq/cpr_eq.f -F $(EQ_TB_LIST)
+
+# Unit testbenches: dv/eq/unit/tb_<unit>.sv with top module tb_<unit>, built with rtl/eq/cpr_eq.f and
+# dv/eq/unit/tb_<unit>.f if present. A unit cpr_eq_<name> with dv/eq/unit/<name>_vectors.py gets its
+# vectors written by that script with --out FOLDER, and its testbench gets +vectors=FOLDER.
+EQ_UNIT_NAMES := $(patsubst dv/eq/unit/tb_%.sv,%,$(wildcard dv/eq/unit/tb_*.sv))
+eq_vectors = $(wildcard dv/eq/unit/$(patsubst cpr_eq_%,%,$(1))_vectors.py)
+eq_unit_args = $(if $(call eq_vectors,$(1)),+vectors=$(2))
+eq_unit_files = -F $(RTL_DIR)/eq/cpr_eq.f $(if $(wildcard dv/eq/unit/tb_$(1).f),-F dv/eq/unit/tb_$(1).f) \
+  dv/eq/unit/tb_$(1).sv
+
+.PHONY: eq-test eq-test-steps eq-cases eq-test-top eq-test-targets eq-test-model eq-test-units
+.PHONY: eq-coverage eq-coverage-steps
+
+eq-test:
+	@rm -rf $(RESULTS_DIR)/eq_top $(RESULTS_DIR)/eq_model $(RESULTS_DIR)/eq_unit
+	-@$(MAKE) --no-print-directory -k eq-test-steps
+	@$(SUMMARY) eq_top eq_model eq_unit
+
+eq-test-steps: eq-test-top eq-test-targets eq-test-model eq-test-units
+
+eq-cases:
+	@rm -rf $(EQ_CASES)
+	@$(RECORD) eq_top/make_cases -- $(EQ_MAKE_CASES)
+	@mkdir -p $(EQ_BUILD)/top
+	@find $(EQ_CASES) -mindepth 1 -maxdepth 1 -type d -printf '%f\n' | sort \
+	  | awk '{ print $$1, "$(SEED)", "$(CASE_ARG)$(EQ_CASES)/" $$1 }' >$(EQ_BUILD)/top/list.txt
+	@if [ ! -s $(EQ_BUILD)/top/list.txt ]; then \
+	  $(RECORD) eq_top/cases -- sh -c 'echo "no case folders in $(EQ_CASES)"; exit 1'; fi
+
+eq-test-top: eq-cases
+	@$(RECORD) eq_top/build -- $(call sim_build_check,$(eq_top_files),$(EQ_TB_TOP))
+	@$(call sim_batch,$(EQ_BUILD)/top/run,$(EQ_BUILD)/top/list.txt,$(eq_top_files),$(EQ_TB_TOP))
+	@$(JUDGE) eq_top $(EQ_BUILD)/top/list.txt $(EQ_BUILD)/top/run
+
+# The specification's targets, measured on the beats the RTL delivered in every case that names targets
+eq-test-targets:
+	@names=$$(for dir in $(EQ_CASES)/*/; do [ -f $$dir/targets.json ] && basename $$dir; done 2>/dev/null || true); \
+	if [ -z "$$names" ]; then \
+	  $(RECORD) eq_top/targets -- sh -c 'echo "no case with targets in $(EQ_CASES)"; exit 1' || true; fi; \
+	for name in $$names; do $(RECORD) eq_top/$$name/target -- $(EQ_TARGETS) $(EQ_CASES)/$$name || true; done
+
+eq-test-model:
+	-@$(RECORD) eq_model/test_model -- $(PYTHON) -m pytest -q -p no:cacheprovider $(EQ_MODEL_TESTS)
+
+eq-test-units:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(EQ_UNIT_NAMES:%=eq-unit-%)
+
+eq-unit-%:
+	@rm -rf $(EQ_BUILD)/unit/$*
+	@mkdir -p $(EQ_BUILD)/unit/$*/vectors
+	@$(if $(call eq_vectors,$*),$(RECORD) eq_unit/$*-vectors -- $(PYTHON) $(call eq_vectors,$*) \
+	  --out $(EQ_BUILD)/unit/$*/vectors)
+	@echo "$* $(SEED) $(call eq_unit_args,$*,$(EQ_BUILD)/unit/$*/vectors)" >$(EQ_BUILD)/unit/$*/list.txt
+	@$(call sim_batch,$(EQ_BUILD)/unit/$*/run,$(EQ_BUILD)/unit/$*/list.txt,$(call eq_unit_files,$*),tb_$*)
+	@$(JUDGE) eq_unit $(EQ_BUILD)/unit/$*/list.txt $(EQ_BUILD)/unit/$*/run
+
+# Line and branch coverage of rtl/eq over the equalizer's top-level cases, as for the engine
+EQ_COVERAGE_DIR := $(EQ_BUILD)/coverage
+EQ_COVERAGE_EXCLUSIONS ?= dv/eq/coverage_exclusions.txt
+EQ_COVER_POINTS ?= dv/eq/tb/cover_points.txt
+
+eq-coverage:
+	@rm -rf $(RESULTS_DIR)/eq_coverage $(EQ_COVERAGE_DIR)
+	-@$(MAKE) --no-print-directory eq-coverage-steps
+	@$(SUMMARY) eq_coverage
+
+eq-coverage-steps:
+	@[ -s $(EQ_BUILD)/top/list.txt ] || $(MAKE) --no-print-directory eq-cases
+	@mkdir -p $(EQ_COVERAGE_DIR)/obj $(EQ_COVERAGE_DIR)/run
+	@$(RESULTS) run --quiet --timeout $(COVERAGE_BUILD_TIMEOUT) eq_coverage/build -- verilator \
+	  $(VERILATOR_TB_FLAGS) --coverage-line --coverage-user --output-split-cfuncs 1000 -j $(JOBS) \
+	  -Mdir $(EQ_COVERAGE_DIR)/obj $(eq_top_files) --top-module $(EQ_TB_TOP) -o sim
+	@xargs -P $(JOBS) -L 1 bash -c 'timeout $(CASE_TIMEOUT) $(EQ_COVERAGE_DIR)/obj/sim +verilator+seed+$$1 \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(EQ_COVERAGE_DIR)/run/$$0.dat "$${@:2}" \
+	  >$(EQ_COVERAGE_DIR)/run/$$0.log 2>&1; echo $$? >$(EQ_COVERAGE_DIR)/run/$$0.rc' <$(EQ_BUILD)/top/list.txt
+	@$(JUDGE) eq_coverage $(EQ_BUILD)/top/list.txt $(EQ_COVERAGE_DIR)/run
+	@$(RECORD) eq_coverage/merge -- sh -c 'ls $(EQ_COVERAGE_DIR)/run/*.dat >/dev/null && \
+	  verilator_coverage --write $(EQ_COVERAGE_DIR)/merged.dat $(EQ_COVERAGE_DIR)/run/*.dat'
+	-@$(RESULTS) run eq_coverage/report -- $(PYTHON) scripts/coverage_report.py $(EQ_COVERAGE_DIR)/merged.dat \
+	  --rtl $(RTL_DIR)/eq --exclusions $(EQ_COVERAGE_EXCLUSIONS) --goal $(COVERAGE_GOAL) \
+	  --missed $(EQ_COVERAGE_DIR)/missed.txt
+	@$(RESULTS) run eq_coverage/cover_points -- $(PYTHON) scripts/coverage_report.py \
+	  $(EQ_COVERAGE_DIR)/merged.dat --rtl $(RTL_DIR)/eq --cover-points $(EQ_COVER_POINTS)
+
+# Synthesis of the 48-lane equalizer at the slow corner, outside CI, with the units kept apart for the area
+# table. The report counts the FIR's products in the word-level design.
+EQ_SYNTH_DIR ?= $(EQ_BUILD)/synth
+EQ_SYNTH_SDC ?= syn/eq/cpr_eq.sdc
+EQ_SYNTH_KEEP := cpr_eq_regs cpr_eq_ingress cpr_eq_fir cpr_eq_output cpr_eq_error cpr_eq_tracker cpr_eq_grad \
+  cpr_eq_taps
+EQ_AREA_LIMIT_MM2 := 0.5
+
+.PHONY: eq-synth
+
+eq-synth:
+	@rm -rf $(EQ_SYNTH_DIR)
+	@mkdir -p $(EQ_SYNTH_DIR)
+	@start=$$(date +%s); \
+	  $(call synth_run,$(top_eq_full),$(list_eq_full),$(EQ_SYNTH_SDC),$(EQ_SYNTH_DIR),$(EQ_SYNTH_KEEP)) \
+	    >$(EQ_SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(EQ_SYNTH_DIR)/synth.log; exit 1; }; \
+	  echo $$(( $$(date +%s) - start )) >$(EQ_SYNTH_DIR)/wall_seconds.txt
+	@$(PYTHON) scripts/synth_report.py --dir $(EQ_SYNTH_DIR) --top $(top_eq_full) --lanes 48 \
+	  --area-limit $(EQ_AREA_LIMIT_MM2) --filter-instance u_fir --out $(EQ_SYNTH_DIR)/report.txt
+	@cat $(EQ_SYNTH_DIR)/report.txt

@@ -13,6 +13,12 @@ import sys
 import tempfile
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
+TABLE_OPTION = {"path": TABLE}
+
+
+def table_path():
+    return TABLE_OPTION["path"]
+
 NOTE = ("# Deliberate test bugs: each row is a one-line fault planted in a copy of the RTL under "
         "build/mutants/, never in the product.")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
@@ -186,14 +192,14 @@ def shuf(items, count, seed):
 
 def read_table():
     rows = []
-    for text in TABLE.read_text().splitlines():
+    for text in table_path().read_text().splitlines():
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split("\t")
         if fields == COLUMNS:
             continue
         if len(fields) != len(COLUMNS):
-            raise SystemExit(f"{TABLE}: row has {len(fields)} fields, not {len(COLUMNS)}: {text}")
+            raise SystemExit(f"{table_path()}: row has {len(fields)} fields, not {len(COLUMNS)}: {text}")
         rows.append(dict(zip(COLUMNS, fields)))
     return rows
 
@@ -201,7 +207,7 @@ def read_table():
 def write_table(rows):
     lines = [NOTE, "\t".join(COLUMNS)]
     lines += ["\t".join(row[column] for column in COLUMNS) for row in rows]
-    TABLE.write_text("\n".join(lines) + "\n")
+    table_path().write_text("\n".join(lines) + "\n")
 
 
 def draw(args):
@@ -279,7 +285,8 @@ def check(test, rtl, root, args):
     test_name = test.split("/")[-1]
     command = [
         "make", "--no-print-directory", "check-one", f"TEST={test}", f"RTL_DIR={rtl}", f"BUILD={root}",
-        f"RESULTS_DIR={root}/results", f"CASES={args.cases}", "JOBS=1", f"CASE_TIMEOUT={args.timeout}"
+        f"RESULTS_DIR={root}/results", f"CASES={args.cases}", f"EQ_CASES={args.eq_cases}", "JOBS=1",
+        f"CASE_TIMEOUT={args.timeout}"
     ]
     root.mkdir(parents=True, exist_ok=True)
     with open(root / "run.log", "w") as log:
@@ -327,8 +334,8 @@ def check_table(rows):
     for row in rows:
         if not pathlib.Path(row["file"]).exists():
             problems.append(f"{row['id']}: no file {row['file']}")
-        if not re.fullmatch(r"(top|unit)/\w+", row["test"]):
-            problems.append(f"{row['id']}: test {row['test']} is neither top/<case> nor unit/<name>")
+        if not re.fullmatch(r"(top|unit|eq_top|eq_unit)/\w+", row["test"]):
+            problems.append(f"{row['id']}: test {row['test']} is not top/, unit/, eq_top/ or eq_unit/<name>")
     return problems
 
 
@@ -339,7 +346,8 @@ def run(args):
     problems = check_table(rows)
     for problem in problems:
         print(problem)
-    (results / "table.status").write_text("fail table\n" if problems else "pass \n")
+    table_name = "table" if table_path() == TABLE else f"{table_path().parent.name}_table"
+    (results / f"{table_name}.status").write_text("fail table\n" if problems else "pass \n")
     units = set(args.units.split())
     chosen = [row for row in rows if row["unit"] in units]
     print(f"{len(chosen)} of {len(rows)} mutants enabled ({' '.join(sorted(units)) or 'no unit'})")
@@ -371,12 +379,13 @@ def run(args):
 def main():
     os.chdir(pathlib.Path(__file__).resolve().parent.parent)
     parser = argparse.ArgumentParser()
+    parser.add_argument("--table", type=pathlib.Path, default=TABLE, help="the mutant table")
     sub = parser.add_subparsers(dest="action", required=True)
     p = sub.add_parser("draw", help="add rows for one unit")
     p.add_argument("--unit", required=True)
     p.add_argument("--files", nargs="+", required=True)
     p.add_argument("--count", type=int, required=True)
-    p.add_argument("--test", required=True, help="top/<case> or unit/<name>")
+    p.add_argument("--test", required=True, help="top/<case>, unit/<name>, eq_top/<case> or eq_unit/<name>")
     p.add_argument("--seed", type=int, default=DEFAULT_SEED)
     p.set_defaults(handler=draw)
     p = sub.add_parser("run", help="plant and test the rows of the enabled units")
@@ -384,11 +393,13 @@ def main():
     p.add_argument("--results", default="build/results/mutant")
     p.add_argument("--build", default="build/mutants")
     p.add_argument("--cases", default="build/cases")
+    p.add_argument("--eq-cases", default="build/eq/cases")
     p.add_argument("--jobs", type=int, default=os.cpu_count())
     p.add_argument("--timeout", type=int, default=600, help="wall-clock seconds a run")
     p.add_argument("--update", action="store_true", help="write the outcomes into the table")
     p.set_defaults(handler=run)
     args = parser.parse_args()
+    TABLE_OPTION["path"] = args.table
     return args.handler(args)
 
 

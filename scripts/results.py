@@ -88,7 +88,9 @@ def known_issues(path):
 
 def summary(args):
     root = pathlib.Path(args.dir)
-    issues = known_issues(pathlib.Path(args.known))
+    issues = {}
+    for known in args.known or ["dv/known_issues.txt"]:
+        issues.update(known_issues(pathlib.Path(known)))
     groups = args.groups
     if not groups and root.exists():
         groups = sorted(p.name for p in root.iterdir() if p.is_dir())
@@ -134,7 +136,7 @@ def main():
     p.set_defaults(handler=judge_dir)
     p = sub.add_parser("summary", help="print every failure and the closing counts")
     p.add_argument("groups", nargs="*")
-    p.add_argument("--known", default="dv/known_issues.txt")
+    p.add_argument("--known", action="append", help="a known-issues list, once for each")
     p.set_defaults(handler=summary)
     args = parser.parse_args()
     return args.handler(args)

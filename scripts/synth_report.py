@@ -256,8 +256,9 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--area-limit", type=float, required=True, help="mm2 of standard cells")
-    parser.add_argument("--multiply-limit", type=float, required=True,
-                        help="real filter multiplies per symbol per polarization")
+    parser.add_argument("--multiply-limit", type=float,
+                        help="real filter multiplies per symbol per polarization, where the block has a limit")
+    parser.add_argument("--filter-instance", default=FILTER_INSTANCE, help="instance whose products are counted")
     parser.add_argument("--out", type=Path, required=True)
     args = parser.parse_args()
 
@@ -303,12 +304,12 @@ def main():
         word_module = next(word_module for word_module in words
                            if word_module == module or module_base(word_module) == module_base(module))
         products[name] = count_products(words, word_module, {})
-    if FILTER_INSTANCE not in products:
-        print(f"synth_report: no instance {FILTER_INSTANCE} in {args.top}", file=sys.stderr)
+    if args.filter_instance not in products:
+        print(f"synth_report: no instance {args.filter_instance} in {args.top}", file=sys.stderr)
         return 1
-    multiplies = products[FILTER_INSTANCE]
+    multiplies = products[args.filter_instance]
     if multiplies == 0:
-        print(f"synth_report: no product under {FILTER_INSTANCE}", file=sys.stderr)
+        print(f"synth_report: no product under {args.filter_instance}", file=sys.stderr)
         return 1
     per_lane = multiplies / args.lanes
     # The joint filter serves both polarizations, so a beat carries 2 * lanes symbols
@@ -348,10 +349,13 @@ def main():
     for name, module, _ in sorted(rows, key=lambda row: -products[row[0]]):
         if products[name]:
             lines.append(f"  {name:<18} {products[name]:6d}")
-    lines.append(f"  filter ({FILTER_INSTANCE}) per lane: {per_lane:.2f}")
-    verdict = "met" if per_symbol <= args.multiply_limit else "MISSED"
-    lines.append(f"  filter per symbol per polarization: {per_symbol:.2f} (target at most "
-                 f"{args.multiply_limit:g}: {verdict})")
+    lines.append(f"  filter ({args.filter_instance}) per lane: {per_lane:.2f}")
+    if args.multiply_limit is not None:
+        verdict = "met" if per_symbol <= args.multiply_limit else "MISSED"
+        lines.append(f"  filter per symbol per polarization: {per_symbol:.2f} (target at most "
+                     f"{args.multiply_limit:g}: {verdict})")
+    else:
+        lines.append(f"  filter per symbol per polarization: {per_symbol:.2f}")
     lines.append("")
     lines.append("Run")
     lines.append(f"  wall time {seconds} s, cpu {results['cpu']:.0f} s, peak memory {int(results['memory'])} MB")
