@@ -96,8 +96,11 @@ lint:
 
 lint-steps: $(BUILD_NAMES:%=lint-verilator-%) $(BUILD_NAMES:%=lint-slang-%)
 
+waivers_eq_full := lint/eq.vlt
+waivers_eq_layout := lint/eq.vlt
+
 lint-verilator-%:
-	@$(RECORD) lint/verilator-$* -- verilator --lint-only -Wall -Mdir $(BUILD)/lint/$* $(VERILATOR_WAIVERS) \
+	@$(RECORD) lint/verilator-$* -- verilator --lint-only -Wall -Mdir $(BUILD)/lint/$* $(VERILATOR_WAIVERS) $(waivers_$*) \
 	  -F $(list_$*) --top-module $(top_$*)
 
 lint-slang-%:

@@ -13,6 +13,7 @@ cpr_eq_regs.sv
 cpr_eq_ingress.sv
 cpr_eq_fir.sv
 cpr_eq_output.sv
+cpr_eq_tracker.sv
 cpr_eq_error.sv
 cpr_eq_grad.sv
 cpr_eq_taps.sv
