@@ -1,0 +1,400 @@
+"""Self-checks of the equalizer model (pytest)."""
+import pathlib
+import sys
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import eq_channel as ch  # noqa: E402
+import eq_model as em  # noqa: E402
+
+N = em.TAPS
+CENTRE = (N - 1) // 2
+
+
+def random_beat(rng, lanes, amplitude=127):
+    def one():
+        return rng.integers(-amplitude - 1, amplitude + 1, 2 * lanes) + 1j * rng.integers(
+            -amplitude - 1, amplitude + 1, 2 * lanes)
+    return one(), one()
+
+
+def run_beats(eq, rng, count, amplitude=60):
+    for _ in range(count):
+        eq.beat(*random_beat(rng, eq.lanes, amplitude))
+
+
+# Data path
+
+@pytest.mark.parametrize("lanes", [12, 48])
+def test_centre_spike_passes_input_two_symbols_late(lanes):
+    rng = np.random.default_rng(1)
+    eq = em.Equalizer(lanes)
+    assert eq.write(em.ADDR_CTRL, 0x18) == 0
+    xs, ys, outs = [], [], []
+    for _ in range(300):
+        x, y = random_beat(rng, lanes)
+        xs.append(x)
+        ys.append(y)
+        outs.append(eq.beat(x, y))
+    x = np.concatenate(xs)
+    y = np.concatenate(ys)
+    for m, (ox, oy) in enumerate(outs):
+        for n in range(lanes):
+            sample = 2 * (lanes * m + n) - 4
+            want_x = x[sample] if sample >= 0 else 0
+            want_y = y[sample] if sample >= 0 else 0
+            assert ox[n] == want_x and oy[n] == want_y, (m, n)
+    assert np.array_equal(eq.H, eq.spike())
+
+
+def test_float_form_passes_the_spike_too():
+    rng = np.random.default_rng(2)
+    eq = em.Equalizer(12, float_mode=True)
+    eq.write(em.ADDR_CTRL, 0x18)
+    x0, y0 = random_beat(rng, 12)
+    eq.beat(x0, y0)
+    x1, y1 = random_beat(rng, 12)
+    ox, oy = eq.beat(x1, y1)
+    x = np.concatenate((x0, x1))
+    assert np.allclose(ox, x[2 * (12 + np.arange(12)) - 4])
+
+
+def test_cordic_matches_the_engine():
+    rng = np.random.default_rng(3)
+    xs = rng.integers(-(1 << 19), 1 << 19, 400)
+    ys = rng.integers(-(1 << 19), 1 << 19, 400)
+    xs[:4] = [0, 0, 5, -5]
+    ys[:4] = [0, 7, 0, 0]
+    z = em.cordic_z(xs, ys)
+    for x, y, want in zip(xs, ys, z):
+        assert em.cordic_angle(int(x), int(y)) == em.signed(int(want), 16)
+
+
+def scalar_beat_check(eq, x, y):
+    """Recomputes the frequency sum, ω and the CMA errors of one beat with Python integers, from the
+    model's state before the beat, and compares them with the model after it."""
+    lanes = eq.lanes
+
+    def rnd(v, s):
+        return v if s == 0 else (v + (1 << (s - 1))) >> s
+
+    def sat(v, w):
+        return max(-(1 << (w - 1)), min((1 << (w - 1)) - 1, v))
+
+    def crnd(v, s):
+        return (rnd(v[0], s), rnd(v[1], s))
+
+    def csat(v, w):
+        return (sat(v[0], w), sat(v[1], w))
+
+    def mul(a, b):
+        return (a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0])
+
+    def pow4(v):
+        w = csat(crnd(mul(v, v), 7), 12)
+        return crnd(mul(w, w), 8)
+
+    acc = eq.H
+    if eq.window_pos == eq.k_update and eq.report is not None and eq.report.update is not None:
+        acc = eq.report.update
+    acc = np.clip(np.floor((acc.real + 2048) / 4096), -2048, 2047) + 1j * np.clip(
+        np.floor((acc.imag + 2048) / 4096), -2048, 2047)
+    taps = [[(int(v.real), int(v.imag)) for v in row] for row in acc]
+    xs = [(int(v.real), int(v.imag)) for v in np.concatenate((eq.hist_x, x))]
+    ys = [(int(v.real), int(v.imag)) for v in np.concatenate((eq.hist_y, y))]
+    F = (int(eq.F.real), int(eq.F.imag))
+    omega = eq.omega
+    win = eq.win if eq.window_pos else eq._settings_now()
+    p = {}
+    for n in eq.subset:
+        for pol, (fa, fb) in enumerate(((0, 1), (2, 3))):
+            total = [0, 0]
+            for k in range(N):
+                j = 2 * n + N - 1 - k
+                for f, s in ((fa, xs[j]), (fb, ys[j])):
+                    prod = mul(taps[f][k], s)
+                    total[0] += prod[0]
+                    total[1] += prod[1]
+            p[(pol, n)] = csat(crnd(tuple(total), 8), 10)
+    e_sum = [0, 0]
+    for pol in range(2):
+        for i in range(lanes // 6):
+            a = p[(pol, 6 * i)]
+            b = p[(pol, 6 * i + 1)]
+            u = csat(crnd(mul(b, (a[0], -a[1])), 8), 10)
+            q = pow4(u)
+            e_sum[0] += q[0]
+            e_sum[1] += q[1]
+    e_sum = csat(tuple(e_sum), 20)
+    a = win.track & 0xF
+    F = (F[0] + (((e_sum[0] << 8) - F[0]) >> a), F[1] + (((e_sum[1] << 8) - F[1]) >> a))
+    fr = (F[0] >> 8, F[1] >> 8)
+    if abs(fr[0]) + abs(fr[1]) >= win.track_threshold:
+        omega = em.signed(int(em.cordic_z(fr[0], fr[1])), 16)
+    def table(phase):
+        c, s = em.trig(rnd(phase, 8) % 1024)
+        return int(c), int(s)
+
+    def rot(v, c, s):
+        return (rnd(v[0] * c + v[1] * s, 11), rnd(v[1] * c - v[0] * s, 11))
+
+    phi0 = {n: (eq.Phi + int(n) * omega) % (1 << 18) for n in eq.subset}
+    theta = list(eq.theta)
+    for pol in range(2):
+        total = [0, 0]
+        for n in eq.subset:
+            q = pow4(csat(rot(p[(pol, n)], *table(phi0[n])), 10))
+            total[0] += q[0]
+            total[1] += q[1]
+        total = csat(tuple(total), 20)
+        if abs(total[0]) + abs(total[1]) >= win.track_threshold:
+            theta[pol] = em.signed(int(em.cordic_z(-total[0], -total[1])), 16)
+    errors = []
+    r2 = win.r2 & 0xFFFF
+    level = 4 * (win.dd_level & 0xFF)
+    for pol in range(2):
+        for n in eq.subset:
+            v = p[(pol, n)]
+            if win.dd:
+                c, s = table((phi0[n] + theta[pol]) % (1 << 18))
+                z = rot(v, c, s)
+                d = (level if z[0] >= 0 else -level, level if z[1] >= 0 else -level)
+                t = (rnd(d[0] * c - d[1] * s, 11), rnd(d[0] * s + d[1] * c, 11))
+                errors.append(csat((v[0] - t[0], v[1] - t[1]), 8))
+            else:
+                power = v[0] ** 2 + v[1] ** 2
+                e = (v[0] * (power - 16 * r2), v[1] * (power - 16 * r2))
+                errors.append(csat(crnd(e, (win.track >> 8) & 0x1F), 8))
+    eq.beat(x, y)
+    assert eq.theta == theta
+    assert (int(eq.F.real), int(eq.F.imag)) == F
+    assert eq.omega == omega
+    got = [(int(v.real), int(v.imag)) for v in eq.last_error.reshape(-1)]
+    assert got == errors
+
+
+def test_tracker_and_cma_error_against_scalar_integers():
+    chan = ch.generate(200, 12, 5, modulation="qpsk", snr_db=18.0, freq_offset=0.01, linewidth_t=1e-5)
+    eq = em.Equalizer(12)
+    eq.write(em.ADDR_TRACK, (12 << 8) | 2)
+    eq.write(em.ADDR_TRACK_THRESHOLD, 0)
+    for m in range(200):
+        if m == 100:
+            eq.write(em.ADDR_CTRL, 0x11)
+        x = chan["x"][24 * m:24 * (m + 1)]
+        y = chan["y"][24 * m:24 * (m + 1)]
+        scalar_beat_check(eq, x, y)
+    assert eq.omega != 0 and eq.win.dd
+
+
+# Registers
+
+def test_register_reset_values():
+    eq = em.Equalizer(12)
+    want = {em.ADDR_ID: 0x4551_5510, em.ADDR_CTRL: 0x10, em.ADDR_COMMAND: 0, em.ADDR_R2: (2970 << 16) | 4050,
+            em.ADDR_DD_LEVEL: (15 << 8) | 45, em.ADDR_STEP: 0x0200_0808, em.ADDR_WINDOW: 0x1000,
+            em.ADDR_TRACK: 0x1004, em.ADDR_TRACK_THRESHOLD: 64, em.ADDR_RING: (3100 << 16) | 1100,
+            em.ADDR_LOS: 16, em.ADDR_FLOOR: 64, em.ADDR_RHO: 128, em.ADDR_TAP_INDEX: 0,
+            em.ADDR_TAP_RE: 0, em.ADDR_TAP_IM: 0, em.ADDR_STATUS: 0, em.ADDR_BEAT_COUNT: 0,
+            em.ADDR_ERROR_POWER: 0, em.ADDR_DEGEN_COUNT: 0, em.ADDR_LOS_COUNT: 0, em.ADDR_RELOAD_COUNT: 0,
+            em.ADDR_OMEGA: 0, em.ADDR_WINDOW_COUNT: 0}
+    for addr, value in want.items():
+        assert eq.read(addr) == (value, 0), hex(addr)
+    eq.write(em.ADDR_TAP_INDEX, CENTRE)
+    assert eq.read(em.ADDR_TAP_RE) == (1 << 22, 0)
+    eq.write(em.ADDR_TAP_INDEX, 3 * N + CENTRE)
+    assert eq.read(em.ADDR_TAP_RE) == (1 << 22, 0)
+
+
+def test_pslverr_rules():
+    eq = em.Equalizer(12)
+    for addr in (0x034, 0x038, 0x03C, 0x04C, 0x070, 0x0FC, 0x100, 0xFFC):
+        assert eq.read(addr)[1] == 1
+        assert eq.write(addr, 0xFFFF_FFFF) == 1
+    for addr in em.READ_ONLY:
+        before = eq.read(addr)
+        assert eq.write(addr, 0xFFFF_FFFF) == 1
+        assert eq.read(addr) == before
+    assert eq.write(em.ADDR_COMMAND, 0) == 0
+    assert eq.read(em.ADDR_COMMAND) == (0, 0)
+    eq.write(em.ADDR_TAP_INDEX, 4 * N)
+    assert eq.read(em.ADDR_TAP_RE)[1] == 1
+    assert eq.write(em.ADDR_TAP_IM, 1) == 1
+    eq.write(em.ADDR_TAP_INDEX, 0xFF)
+    assert eq.read(em.ADDR_TAP_INDEX) == (0x7F, 0)
+
+
+def test_strobes_masks_and_low_address_bits():
+    eq = em.Equalizer(12)
+    eq.write(em.ADDR_STEP, 0xFFFF_FFFF)
+    assert eq.read(em.ADDR_STEP)[0] == 0x0F1F_1F1F
+    eq.write(em.ADDR_STEP + 3, 0, 0x2)
+    assert eq.read(em.ADDR_STEP)[0] == 0x0F1F_001F
+    eq.write(em.ADDR_CTRL, 0xFFFF_FFFF, 0)
+    assert eq.read(em.ADDR_CTRL)[0] == 0x10
+    eq.write(em.ADDR_COMMAND, 0x3, 0x2)
+    eq.write(em.ADDR_CTRL, 0x18)
+    eq.write(em.ADDR_TAP_INDEX, 2)
+    assert eq.write(em.ADDR_TAP_RE, 0xFF80_0001, 0xC) == 0
+    assert eq.read(em.ADDR_TAP_RE)[0] == 0xFF80_0000
+    assert eq.write(em.ADDR_TAP_RE, 0x0000_0123, 0x1) == 0
+    assert eq.read(em.ADDR_TAP_RE)[0] == 0xFF80_0023
+
+
+# Windows, pending span and taps
+
+def test_pending_span_and_report_beat():
+    rng = np.random.default_rng(6)
+    eq = em.Equalizer(12)
+    eq.write(em.ADDR_STEP, 0x0200_0303)
+    run_beats(eq, rng, 63)
+    assert not eq.pending and not eq.read(em.ADDR_STATUS)[0] & 0x10
+    run_beats(eq, rng, 1)
+    assert eq.pending and eq.read(em.ADDR_STATUS)[0] & 0x10
+    before = eq.H.copy()
+    update = eq.report.update.copy()
+    assert not np.array_equal(before, update)
+    run_beats(eq, rng, em.K_UPDATE)
+    assert eq.pending and np.array_equal(eq.H, before)
+    assert eq.read(em.ADDR_WINDOW_COUNT) == (0, 0)
+    # the report beat is filtered with the new taps
+    x, y = random_beat(rng, 12, 60)
+    taps = (np.clip(np.floor((update.real + 2048) / 4096), -2048, 2047)
+            + 1j * np.clip(np.floor((update.imag + 2048) / 4096), -2048, 2047))
+    xs = np.concatenate((eq.hist_x, x))
+    ys = np.concatenate((eq.hist_y, y))
+    ox, _ = eq.beat(x, y)
+    full = xs[eq.window_index] @ taps[0] + ys[eq.window_index] @ taps[1]
+    assert np.array_equal(ox.real, np.clip(np.floor((full.real + 512) / 1024), -128, 127))
+    assert np.array_equal(ox.imag, np.clip(np.floor((full.imag + 512) / 1024), -128, 127))
+    assert not eq.pending and np.array_equal(eq.H, update)
+    assert eq.read(em.ADDR_WINDOW_COUNT) == (1, 0)
+    assert eq.read(em.ADDR_BEAT_COUNT) == (64 + em.K_UPDATE + 1, 0)
+
+
+def test_tap_write_refusal():
+    rng = np.random.default_rng(7)
+    eq = em.Equalizer(12)
+    eq.write(em.ADDR_TAP_INDEX, 3)
+    assert eq.write(em.ADDR_TAP_RE, 5) == 1
+    eq.write(em.ADDR_CTRL, 0x18)
+    assert eq.write(em.ADDR_TAP_RE, 5) == 0
+    assert eq.read(em.ADDR_TAP_RE) == (5, 0)
+    eq.write(em.ADDR_CTRL, 0x10)
+    assert eq.write(em.ADDR_TAP_RE, 6) == 1
+    run_beats(eq, rng, 30)
+    eq.write(em.ADDR_CTRL, 0x18)
+    # freeze takes effect at the next window
+    assert eq.write(em.ADDR_TAP_RE, 6) == 1
+    run_beats(eq, rng, 34)
+    assert eq.pending
+    assert eq.write(em.ADDR_TAP_RE, 6) == 1
+    run_beats(eq, rng, 1)
+    assert eq.read(em.ADDR_STATUS)[0] & 0x18 == 0x18
+    assert eq.write(em.ADDR_TAP_RE, 6) == 1
+    run_beats(eq, rng, em.K_UPDATE)
+    assert eq.write(em.ADDR_TAP_RE, 6) == 0
+    assert eq.read(em.ADDR_TAP_RE) == (6, 0)
+    # a frozen window opens no pending span
+    run_beats(eq, rng, 64 - em.K_UPDATE - 1)
+    assert not eq.pending and eq.write(em.ADDR_TAP_RE, 7) == 0
+
+
+def test_tap_reset_inside_and_outside_the_pending_span():
+    rng = np.random.default_rng(8)
+    eq = em.Equalizer(12)
+    eq.write(em.ADDR_STEP, 0x0200_0303)
+    run_beats(eq, rng, 64)
+    assert eq.pending
+    before = eq.H.copy()
+    eq.write(em.ADDR_COMMAND, 1)
+    eq.write(em.ADDR_COMMAND, 1)
+    assert np.array_equal(eq.H, before)
+    run_beats(eq, rng, em.K_UPDATE + 1)
+    assert np.array_equal(eq.H, eq.spike())
+    run_beats(eq, rng, 64)
+    assert not eq.pending and not np.array_equal(eq.H, eq.spike())
+    eq.write(em.ADDR_COMMAND, 1)
+    assert np.array_equal(eq.H, eq.spike())
+
+
+def test_settings_at_window_boundaries_and_auto():
+    rng = np.random.default_rng(9)
+    eq = em.Equalizer(12)
+    eq.write(em.ADDR_WINDOW, (2 << 8) | 1)
+    eq.write(em.ADDR_CTRL, 0x12)
+    assert eq.read(em.ADDR_STATUS)[0] & 0x7 == 0x2
+    run_beats(eq, rng, 1)
+    assert eq.win.window_log == 7
+    eq.write(em.ADDR_WINDOW, 2 << 8)
+    run_beats(eq, rng, 127)
+    assert eq.window_number == 1 and eq.win.window_log == 7
+    run_beats(eq, rng, 1)
+    assert eq.win.window_log == 6 and not eq.win.dd
+    run_beats(eq, rng, 64)
+    assert eq.win.dd and eq.read(em.ADDR_STATUS)[0] & 0x4
+    eq.write(em.ADDR_COMMAND, 1)
+    run_beats(eq, rng, 64)
+    assert not eq.win.dd
+
+
+def test_reset_returns_everything():
+    rng = np.random.default_rng(10)
+    eq = em.Equalizer(12)
+    eq.write(em.ADDR_STEP, 0x0200_0303)
+    run_beats(eq, rng, 200)
+    eq.reset()
+    fresh = em.Equalizer(12)
+    for addr in list(em.NAMES.values()):
+        assert eq.read(addr) == fresh.read(addr)
+    assert np.array_equal(eq.H, fresh.H) and not eq.hist_x.any()
+
+
+def test_los_holds_the_taps():
+    rng = np.random.default_rng(11)
+    eq = em.Equalizer(12)
+    eq.write(em.ADDR_STEP, 0x0210_0303)
+    run_beats(eq, rng, 64 + em.K_UPDATE + 1)
+    zero = np.zeros(24, dtype=complex)
+    for _ in range(3 * 64):
+        eq.beat(zero, zero)
+    assert eq.los_count >= 2 and eq.reload_count == 0
+    assert eq.read(em.ADDR_STATUS)[0] & 0x20
+    # a whole zero window leaves the taps exactly as the window before left them
+    held = eq.H.copy()
+    for _ in range(64):
+        eq.beat(zero, zero)
+    assert np.array_equal(eq.H, held)
+
+
+# Float and bit-true forms
+
+def snr_db(out, sym):
+    gain = np.vdot(sym, out) / np.vdot(sym, sym)
+    return 10 * np.log10(np.mean(np.abs(gain * sym) ** 2) / np.mean(np.abs(out - gain * sym) ** 2))
+
+
+def test_float_and_bit_true_agree_on_a_noise_free_channel():
+    lanes = 12
+    beats = 2500
+    chan = ch.generate(beats, lanes, 21, modulation="qpsk", snr_db=None, dgd=0.2, cd=0.3, freq_offset=0.0,
+                       linewidth_t=0.0)
+    results = []
+    for float_mode in (False, True):
+        eq = em.Equalizer(lanes, float_mode=float_mode)
+        eq.write(em.ADDR_STEP, 0x0200_0303)
+        outs = []
+        for m in range(beats):
+            span = slice(2 * lanes * m, 2 * lanes * (m + 1))
+            outs.append(eq.beat(chan["x"][span], chan["y"][span]))
+        results.append((np.array([o[0] for o in outs]), np.array([o[1] for o in outs]), eq))
+    (bx, by, beq), (fx, fy, feq) = results
+    tail = slice(beats - 500, beats)
+    for b, f in ((bx, fx), (by, fy)):
+        diff = np.mean(np.abs(b[tail] - f[tail]) ** 2) / np.mean(np.abs(f[tail]) ** 2)
+        assert 10 * np.log10(diff) < -20
+    assert beq.degen_count == feq.degen_count
+    assert beq.reload_count == feq.reload_count == 0
+    assert np.max(np.abs(beq.H - feq.H)) < 0.05 * (1 << 22)

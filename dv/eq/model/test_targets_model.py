@@ -1,0 +1,258 @@
+"""Targets of the equalizer's algorithm, met by the float64 and the bit-true model."""
+import os
+
+# One thread a process, because the runs are spread over a pool
+for _name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import multiprocessing  # noqa: E402
+import pathlib  # noqa: E402
+import sys  # noqa: E402
+
+import numpy as np  # noqa: E402
+import pytest  # noqa: E402
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import eq_channel as ch  # noqa: E402
+import eq_metrics as mt  # noqa: E402
+import eq_model as em  # noqa: E402
+
+LANES = 48  # the targets are those of the full build
+JOBS = int(os.environ.get("CPR_EQ_TARGET_JOBS", "8"))
+MODELS = {"float64": True, "bit-true": False}
+
+# Register settings under which the targets are met. RHO is lowered from its reset value because the
+# lag-one correlations sum one term a pair against powers of two terms a pair, so at 128 they never fire.
+STEP_MU3 = (2 << 24) | (3 << 8) | 3
+SETTINGS = {"STEP": STEP_MU3, "RHO": 32}
+CTRL_CMA = 0x10
+CTRL_AUTO = 0x12
+QAM16 = 0x04
+
+# Acquisition
+CHANNELS = 100
+ACQUIRED_MIN = 99
+ACQUIRE_BEATS = 3200  # 50 windows
+TAIL_BEATS = 1000
+SNR_DB = 15.0
+SNR_MARGIN_DB = 1.5  # converged SNR at least SNR_DB minus this, metric losses included
+XY_BOUND_DEG = 3.0
+LINEWIDTH_T = 1e-4
+FREQ_MAX = 1 / 8
+
+# Tracking and DD
+POL_RATE = 50e3
+BAUD = 16e9
+PENALTY_DB = 0.5
+AUTO_WINDOWS = 50
+DD_BEATS = 5000
+MEASURE_BEATS = 1000
+DD_SEEDS = (11, 12, 13)
+FREQ_SEEDS = (21, 22, 23, 24, 25)
+
+
+def run_model(chan, float_mode, regs, beats=None):
+    eq = em.Equalizer(LANES, float_mode=float_mode)
+    for name, value in regs.items():
+        eq.write(em.NAMES[name], value)
+    x = chan["x"].reshape(-1, 2 * LANES)
+    y = chan["y"].reshape(-1, 2 * LANES)
+    beats = beats or len(x)
+    out_x = np.empty((beats, LANES), dtype=complex)
+    out_y = np.empty((beats, LANES), dtype=complex)
+    for m in range(beats):
+        out_x[m], out_y[m] = eq.beat(x[m], y[m])
+    return ch.align_output(out_x), ch.align_output(out_y), eq
+
+
+def tail(values, beats):
+    return values[-LANES * beats:]
+
+
+def run_job(job):
+    function, args = job
+    return function(args)
+
+
+_results = {}
+
+
+def results(group):
+    """Every group's runs go through one pool, longest first, the first time any group is asked for."""
+    if not _results:
+        jobs = [(name, args, function) for name, function, arglist in plan() for args in arglist]
+        jobs.sort(key=lambda job: -job[2].__dict__.get("beats", 0))
+        with multiprocessing.get_context("fork").Pool(JOBS) as pool:
+            values = pool.map(run_job, [(function, args) for _, args, function in jobs], chunksize=1)
+        for (name, args, _), value in zip(jobs, values):
+            _results.setdefault(name, {})[args] = value
+    return _results[group]
+
+
+# Acquisition from the centre spike
+
+def acquisition_channel(seed, beats):
+    rng = np.random.default_rng([seed, 7])
+    return ch.generate(beats, LANES, seed, snr_db=SNR_DB, linewidth_t=LINEWIDTH_T,
+                       freq_offset=float(rng.uniform(-FREQ_MAX, FREQ_MAX)))
+
+
+def acquire_one(job):
+    seed, float_mode = job
+    beats = ACQUIRE_BEATS + TAIL_BEATS
+    chan = acquisition_channel(seed, beats)
+    out_x, out_y, eq = run_model(chan, float_mode, dict(SETTINGS, CTRL=CTRL_CMA))
+    start = len(out_x) - LANES * TAIL_BEATS
+    result = mt.measure(out_x, out_y, chan["sym_x"], chan["sym_y"], start=start)
+    settle = result["settle_block"] * mt.BLOCK / LANES
+    acquired = settle <= ACQUIRE_BEATS and result["final_db"] >= SNR_DB - SNR_MARGIN_DB and \
+        not result["degenerate"]
+    events = sum(1 for t in eq.trace if t["reload"] or t["reinit"])
+    return {"seed": seed, "settle": settle, "final": result["final_db"], "snr": result["snr"],
+            "degenerate": result["degenerate"], "xy": result["xy_deg"], "acquired": acquired, "events": events,
+            "dgd": chan["params"]["dgd"], "cd": chan["params"]["cd"]}
+
+
+def acquisition(model):
+    found = results("acquisition")
+    return [found[(seed, MODELS[model])] for seed in range(CHANNELS)]
+
+
+@pytest.mark.parametrize("model", list(MODELS))
+def test_cma_acquisition(model):
+    results = acquisition(model)
+    acquired = sum(r["acquired"] for r in results)
+    degenerate = [r["seed"] for r in results if r["degenerate"]]
+    settle = np.array([r["settle"] for r in results])
+    final = np.array([r["final"] for r in results])
+    print(f"\n{model}: acquired within {ACQUIRE_BEATS} beats on {acquired} of {CHANNELS} channels "
+          f"(at least {ACQUIRED_MIN}), degenerate {len(degenerate)} {degenerate}")
+    print(f"  settle beats median {np.median(settle):.0f}, 99th {np.sort(settle)[-2]:.0f}, max {settle.max():.0f}; "
+          f"final SNR min {final.min():.2f} median {np.median(final):.2f} dB at {SNR_DB} dB; "
+          f"reloads and reinitializations {sum(r['events'] for r in results)}")
+    for r in results:
+        if not r["acquired"]:
+            print(f"  missed: seed {r['seed']} settle {r['settle']:.0f} final {r['final']:.2f} dB "
+                  f"degenerate {r['degenerate']} dgd {r['dgd']:.2f} cd {r['cd']:.2f}")
+    assert not degenerate
+    assert acquired >= ACQUIRED_MIN
+
+
+@pytest.mark.parametrize("model", list(MODELS))
+def test_xy_phase(model):
+    results = [r for r in acquisition(model) if not r["degenerate"]]
+    xy = np.array([abs(r["xy"]) for r in results])
+    worst = results[int(np.argmax(xy))]
+    print(f"\n{model}: converged X-Y phase difference over the last {TAIL_BEATS} beats, |max| {xy.max():.2f} deg "
+          f"(seed {worst['seed']}), 99th {np.sort(xy)[-2]:.2f}, median {np.median(xy):.2f} "
+          f"(bound {XY_BOUND_DEG})")
+    assert xy.max() <= XY_BOUND_DEG
+
+
+# Tracking of a turning polarization
+
+def rotation_one(job):
+    seed, float_mode, mode, pol_rate = job
+    chan = ch.generate(DD_BEATS, LANES, seed, snr_db=20.0, pol_rate=pol_rate, baud=BAUD, freq_offset=0.002,
+                       linewidth_t=1e-5)
+    regs = dict(SETTINGS, CTRL=CTRL_CMA if mode == "cma" else CTRL_AUTO, WINDOW=AUTO_WINDOWS << 8)
+    out_x, out_y, _ = run_model(chan, float_mode, regs)
+    start = len(out_x) - LANES * MEASURE_BEATS
+    return mt.measure(out_x, out_y, chan["sym_x"], chan["sym_y"], start=start)["snr"]
+
+
+@pytest.mark.parametrize("model", list(MODELS))
+def test_rotation_penalty(model):
+    snr = results("rotation")
+    print(f"\n{model}: SNR over the last {MEASURE_BEATS} beats at 20 dB, {POL_RATE / 1e3:.0f} krad/s at "
+          f"{BAUD / 1e9:.0f} GBd against a still polarization")
+    worst = -np.inf
+    for seed in DD_SEEDS:
+        for mode in ("cma", "dd"):
+            still = snr[(seed, MODELS[model], mode, 0.0)]
+            moving = snr[(seed, MODELS[model], mode, POL_RATE)]
+            worst = max(worst, still - moving)
+            print(f"  seed {seed} {mode}: still {still:.2f} dB, turning {moving:.2f} dB, penalty "
+                  f"{still - moving:+.2f} dB")
+    print(f"  worst penalty {worst:+.2f} dB (limit {PENALTY_DB})")
+    assert worst <= PENALTY_DB
+
+
+# DD against CMA in 16QAM
+
+def qam_one(job):
+    seed, float_mode, mode = job
+    chan = ch.generate(DD_BEATS, LANES, seed, modulation="16qam", snr_db=25.0, freq_offset=0.002,
+                       linewidth_t=1e-5)
+    regs = dict(SETTINGS, CTRL=(CTRL_CMA if mode == "cma" else CTRL_AUTO) | QAM16, WINDOW=AUTO_WINDOWS << 8)
+    out_x, out_y, _ = run_model(chan, float_mode, regs)
+    start = len(out_x) - LANES * MEASURE_BEATS
+    return mt.measure(out_x, out_y, chan["sym_x"], chan["sym_y"], start=start)["snr"]
+
+
+@pytest.mark.parametrize("model", list(MODELS))
+def test_dd_above_cma_16qam(model):
+    snr = results("qam")
+    print(f"\n{model}: 16QAM at 25 dB, MU_CMA = MU_DD = 3, SNR over the last {MEASURE_BEATS} beats")
+    gaps = []
+    for seed in DD_SEEDS:
+        cma = snr[(seed, MODELS[model], "cma")]
+        dd = snr[(seed, MODELS[model], "dd")]
+        gaps.append(dd - cma)
+        print(f"  seed {seed}: CMA {cma:.2f} dB, DD after {AUTO_WINDOWS} CMA windows {dd:.2f} dB, "
+              f"DD - CMA {dd - cma:+.2f} dB")
+    assert min(gaps) > 0
+
+
+# DD across frequency offset and phase noise
+
+FREQ_OFFSETS = (-1 / 8, -1 / 16, 0.0, 1 / 16, 1 / 8)
+
+
+def dd_freq_one(job):
+    seed, float_mode, freq = job
+    chan = ch.generate(DD_BEATS, LANES, seed, snr_db=SNR_DB, freq_offset=freq, linewidth_t=LINEWIDTH_T)
+    regs = dict(SETTINGS, CTRL=CTRL_AUTO, WINDOW=AUTO_WINDOWS << 8)
+    out_x, out_y, eq = run_model(chan, float_mode, regs)
+    switch = AUTO_WINDOWS * 64
+    start = len(out_x) - LANES * MEASURE_BEATS
+    dd = mt.measure(out_x, out_y, chan["sym_x"], chan["sym_y"], start=start)
+    lo = LANES * (switch - MEASURE_BEATS)
+    cma = mt.measure(out_x[lo:LANES * switch], out_y[lo:LANES * switch], chan["sym_x"][lo:LANES * switch],
+                     chan["sym_y"][lo:LANES * switch], start=0)
+    dd_windows = sum(1 for t in eq.trace if t["dd"])
+    return dd["snr"], cma["snr"], dd_windows, dd["degenerate"]
+
+
+@pytest.mark.parametrize("model", list(MODELS))
+def test_dd_frequency_offset(model):
+    found = results("frequency")
+    jobs = [(seed, MODELS[model], freq) for seed, freq in zip(FREQ_SEEDS, FREQ_OFFSETS)]
+    print(f"\n{model}: QPSK at {SNR_DB} dB, linewidth x T {LINEWIDTH_T:g}, AUTO after {AUTO_WINDOWS} CMA windows")
+    ok = True
+    for seed, _, freq in jobs:
+        dd, cma, windows, degenerate = found[(seed, MODELS[model], freq)]
+        good = dd >= cma - 0.3 and dd >= SNR_DB - SNR_MARGIN_DB and not degenerate
+        ok &= good
+        print(f"  offset {freq:+.4f} Rs (seed {seed}): CMA {cma:.2f} dB, DD {dd:.2f} dB over {windows} DD windows, "
+              f"{'works' if good else 'FAILS'}")
+    assert ok
+
+
+# All runs of the file
+
+acquire_one.beats = ACQUIRE_BEATS + TAIL_BEATS
+rotation_one.beats = DD_BEATS
+qam_one.beats = DD_BEATS
+dd_freq_one.beats = DD_BEATS
+
+
+def plan():
+    models = list(MODELS.values())
+    return [
+        ("acquisition", acquire_one, [(seed, f) for f in models for seed in range(CHANNELS)]),
+        ("rotation", rotation_one, [(seed, f, mode, rate) for f in models for seed in DD_SEEDS
+                                    for mode in ("cma", "dd") for rate in (0.0, POL_RATE)]),
+        ("qam", qam_one, [(seed, f, mode) for f in models for seed in DD_SEEDS for mode in ("cma", "dd")]),
+        ("frequency", dd_freq_one, [(seed, f, freq) for f in models for seed, freq in zip(FREQ_SEEDS, FREQ_OFFSETS)]),
+    ]
