@@ -70,6 +70,11 @@ beat of the window before it.
 Before the first beat the copy follows the registers in every cycle, which is how a setting takes effect at
 once.
 
+The tracker and error unit is 32 advancing cycles deep, so the last beats of one window are still inside it
+when the first beat of the next one enters. It therefore keeps two banks of settings and each beat carries
+the bit of its bank, so that every beat finishes under its own window's settings. A bank is loaded only when
+no beat of its old window is left in the unit, which holds because a window is at least 64 beats long.
+
 Arithmetic
 ----------
 
