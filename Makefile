@@ -481,7 +481,7 @@ eq-test-top: eq-cases
 
 # The specification's targets, measured on the beats the RTL delivered in every case that names targets
 eq-test-targets:
-	@names=$$(for dir in $(EQ_CASES)/*/; do [ -f $$dir/targets.json ] && basename $$dir; done 2>/dev/null || true); \
+	@names=$$(grep -l '"targets"' dv/eq/tests/cases/*.json 2>/dev/null | xargs -r -n1 basename | sed 's/\.json$$//'); \
 	if [ -z "$$names" ]; then \
 	  $(RECORD) eq_top/targets -- sh -c 'echo "no case with targets in $(EQ_CASES)"; exit 1' || true; fi; \
 	for name in $$names; do $(RECORD) eq_top/$$name/target -- $(EQ_TARGETS) $(EQ_CASES)/$$name || true; done

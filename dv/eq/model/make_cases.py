@@ -179,11 +179,13 @@ class CaseBuilder:
     def pause(self, cycles):
         self.next_idle = max(self.next_idle, int(cycles))
 
-    def reset(self, cycles=4):
+    def reset(self, cycles=4, drain=True):
         if self.after_reset:
             raise ValueError(f"{self.name}: a reset needs a beat after the one before")
         if self.sink != "always":
-            while len(self.queue) < DRAIN_READS:
+            # Without a drain, which beats are still in flight depends on the sink, so every accepted beat
+            # stays expected and the scoreboard accepts a tail cut off in flight
+            while drain and len(self.queue) < DRAIN_READS:
                 self.read(em.ADDR_ID)
         elif self.edges:
             # A beat accepted at edge a leaves at edge a + Latency. The reset falls after the queued
@@ -339,7 +341,7 @@ class Runner:
         elif op == "pause":
             b.pause(step["cycles"])
         elif op == "reset":
-            b.reset(step.get("cycles", 4))
+            b.reset(step.get("cycles", 4), step.get("drain", True))
         elif op == "monitors":
             for addr in (em.ADDR_STATUS, em.ADDR_BEAT_COUNT, em.ADDR_ERROR_POWER, em.ADDR_DEGEN_COUNT,
                          em.ADDR_LOS_COUNT, em.ADDR_RELOAD_COUNT, em.ADDR_OMEGA, em.ADDR_WINDOW_COUNT):

@@ -133,6 +133,13 @@ module cpr_eq_tb_scoreboard #(
            segment_length[segment],
            accepted
            ));
+    end else if (accepted - position > cpr_eq_pkg::Latency + 2) begin
+      // The pipeline and the output buffer hold at most Latency + 2 beats
+      fail($sformatf(
+           "segment %0d: %0d accepted beats were not delivered before reset, more than can be in flight",
+           segment,
+           accepted - position
+           ));
     end else if (missing > 0) begin
       $display("scoreboard: reset %0d cut off the last %0d expected beats of segment %0d in flight",
                resets_o + 1, missing, segment);
