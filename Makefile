@@ -361,16 +361,22 @@ formal_timeout_cpr_top_order.prove := 660
 formal_timeout_cpr_top_order.bmc := 900
 formal_timeout_cpr_top_order.bmc_counts := 900
 formal_timeout_cpr_top_order.cover := 660
+# The equalizer's runs
+FORMAL_EQ_RUNS := cpr_eq_order.prove cpr_eq_order.cover cpr_eq_taps.prove cpr_eq_taps.changes cpr_eq_taps.adapt \
+  cpr_eq_taps.cover cpr_eq_top_order.prove cpr_eq_top_order.bmc cpr_eq_top_order.cover
+formal_timeout_cpr_eq_top_order.prove := 1200
+formal_timeout_cpr_eq_taps.cover := 1200
 FORMAL_SIM_FILES := -F $(RTL_DIR)/cpr_layout.f -F formal/fv.f formal/tb_cpr_fv.sv
+FORMAL_EQ_SIM_FILES := -F $(RTL_DIR)/eq/cpr_eq_layout.f -F formal/eq/fv.f formal/eq/tb_cpr_eq_fv.sv
 
-.PHONY: formal formal-steps formal-sim
+.PHONY: formal formal-steps formal-sim formal-eq-sim
 
 formal:
 	@rm -rf $(RESULTS_DIR)/formal $(FORMAL_DIR)
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) formal-steps
 	@$(SUMMARY) formal
 
-formal-steps: $(FORMAL_RUNS:%=formal-run-%) formal-sim
+formal-steps: $(FORMAL_RUNS:%=formal-run-%) $(FORMAL_EQ_RUNS:%=formal-eq-run-%) formal-sim formal-eq-sim
 
 formal-run-%:
 	@mkdir -p $(FORMAL_DIR)
@@ -378,11 +384,23 @@ formal-run-%:
 	  sby -f formal/$(basename $*).sby \
 	  -d $(FORMAL_DIR)/$* $(patsubst .%,%,$(suffix $*))
 
+formal-eq-run-%:
+	@mkdir -p $(FORMAL_DIR)/eq
+	@$(RESULTS) run --quiet --timeout $(or $(formal_timeout_$*),$(FORMAL_TIMEOUT)) formal/eq/$* -- \
+	  sby -f formal/eq/$(basename $*).sby \
+	  -d $(FORMAL_DIR)/eq/$* $(patsubst .%,%,$(suffix $*))
+
 formal-sim:
 	@mkdir -p $(FORMAL_DIR)/sim
 	@echo "tb_cpr_fv $(SEED)" >$(FORMAL_DIR)/sim/list.txt
 	@$(call sim_batch,$(FORMAL_DIR)/sim/run,$(FORMAL_DIR)/sim/list.txt,$(FORMAL_SIM_FILES),tb_cpr_fv)
 	@$(JUDGE) formal $(FORMAL_DIR)/sim/list.txt $(FORMAL_DIR)/sim/run
+
+formal-eq-sim:
+	@mkdir -p $(FORMAL_DIR)/eq_sim
+	@echo "tb_cpr_eq_fv $(SEED)" >$(FORMAL_DIR)/eq_sim/list.txt
+	@$(call sim_batch,$(FORMAL_DIR)/eq_sim/run,$(FORMAL_DIR)/eq_sim/list.txt,$(FORMAL_EQ_SIM_FILES),tb_cpr_eq_fv)
+	@$(JUDGE) formal $(FORMAL_DIR)/eq_sim/list.txt $(FORMAL_DIR)/eq_sim/run
 
 # Line and branch coverage of the RTL over every case
 # Verilator's line coverage also counts the arms of every if, case and ?: as branch points, which the report
