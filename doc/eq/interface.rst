@@ -240,8 +240,8 @@ Register       Bits    Field             Reset    Description
 ``R2``         31:16   QAM16             2970     CMA radius R2 for 16QAM
 ``DD_LEVEL``   7:0     QPSK              45       QPSK level per axis, output LSB
 ``DD_LEVEL``   15:8    QAM16             15       16QAM unit level a per axis (levels a and 3a)
-``STEP``       4:0     MU_CMA            8        CMA step shift
-``STEP``       12:8    MU_DD             8        DD step shift
+``STEP``       4:0     MU_CMA            3        CMA step shift
+``STEP``       12:8    MU_DD             3        DD step shift
 ``STEP``       20:16   LAMBDA            0        leakage shift, 0 for no leakage
 ``STEP``       27:24   XY_SHIFT          2        X-Y alignment step shift, 0 acts as 1
 ``STEP``       31:28   reserved          0

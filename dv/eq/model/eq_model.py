@@ -54,7 +54,7 @@ SETTINGS = {
     ADDR_CTRL: (0x1F, 0x10),
     ADDR_R2: (0xFFFF_FFFF, (2970 << 16) | 4050),
     ADDR_DD_LEVEL: (0xFFFF, (15 << 8) | 45),
-    ADDR_STEP: (0x0F1F_1F1F, (2 << 24) | (8 << 8) | 8),
+    ADDR_STEP: (0x0F1F_1F1F, (2 << 24) | (3 << 8) | 3),
     ADDR_WINDOW: (0xFF07, 16 << 8),
     ADDR_TRACK: (0x1F0F, (16 << 8) | 4),
     ADDR_TRACK_THRESHOLD: (0xF_FFFF, 64),

@@ -194,7 +194,7 @@ def test_tracker_and_cma_error_against_scalar_integers():
 def test_register_reset_values():
     eq = em.Equalizer(12)
     want = {em.ADDR_ID: 0x4551_5510, em.ADDR_CTRL: 0x10, em.ADDR_COMMAND: 0, em.ADDR_R2: (2970 << 16) | 4050,
-            em.ADDR_DD_LEVEL: (15 << 8) | 45, em.ADDR_STEP: 0x0200_0808, em.ADDR_WINDOW: 0x1000,
+            em.ADDR_DD_LEVEL: (15 << 8) | 45, em.ADDR_STEP: 0x0200_0303, em.ADDR_WINDOW: 0x1000,
             em.ADDR_TRACK: 0x1004, em.ADDR_TRACK_THRESHOLD: 64, em.ADDR_RING: (3100 << 16) | 1100,
             em.ADDR_LOS: 16, em.ADDR_FLOOR: 64, em.ADDR_RHO: 128, em.ADDR_TAP_INDEX: 0,
             em.ADDR_TAP_RE: 0, em.ADDR_TAP_IM: 0, em.ADDR_STATUS: 0, em.ADDR_BEAT_COUNT: 0,

@@ -173,7 +173,7 @@ module tb_cpr_eq_regs;
       OffCtrl: return 32'h10;
       OffR2: return (32'd2970 << 16) | 32'd4050;
       OffDdLevel: return (32'd15 << 8) | 32'd45;
-      OffStep: return (32'd2 << 24) | (32'd8 << 8) | 32'd8;
+      OffStep: return (32'd2 << 24) | (32'd3 << 8) | 32'd3;
       OffWindow: return 32'd16 << 8;
       OffTrack: return (32'd16 << 8) | 32'd4;
       OffTrackThreshold: return 32'd64;
@@ -554,7 +554,7 @@ module tb_cpr_eq_regs;
     end
     expect_read(OffCtrl, 32'h10, "CTRL reset");
     expect_read(OffR2, 32'h0b9a_0fd2, "R2 reset");
-    expect_read(OffStep, 32'h0200_0808, "STEP reset");
+    expect_read(OffStep, 32'h0200_0303, "STEP reset");
     expect_read(OffRing, 32'h0c1c_044c, "RING reset");
 
     // Every register with every strobe pattern
