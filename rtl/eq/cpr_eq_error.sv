@@ -60,6 +60,9 @@ module cpr_eq_error
   localparam int unsigned TurnWidth = TurnProductWidth - RotateShift;
   localparam int unsigned DdWidth = TurnWidth + 1;
   localparam int unsigned ModulusWidth = 2 * SymbolWidth + 2;
+  localparam int unsigned ModulusLowWidth = ModulusWidth / 2;
+  localparam int unsigned ModulusHighWidth = ModulusWidth - ModulusLowWidth;
+  localparam int unsigned PartialWidth = SymbolWidth + ModulusLowWidth + 1;
   localparam int unsigned CmaWidth = 32;
   localparam int unsigned CmaShiftWidth = 5;
   localparam int unsigned OutputShift = TapFrac - SubsetShift;
@@ -98,6 +101,16 @@ module cpr_eq_error
   } cplx_turn_t;
   typedef logic signed [DdWidth-1:0] dd_t;
   typedef logic signed [ModulusWidth-1:0] modulus_t;
+  typedef logic signed [ModulusHighWidth-1:0] modulus_high_t;
+  typedef logic signed [PartialWidth-1:0] partial_t;
+  typedef struct packed {
+    partial_t re;
+    partial_t im;
+  } cplx_partial_t;
+  typedef struct packed {
+    cplx_partial_t high;
+    cplx_partial_t low;
+  } cma_partial_t;
   typedef logic signed [CmaWidth-1:0] cma_t;
   typedef struct packed {
     cma_t re;
@@ -215,6 +228,33 @@ module cpr_eq_error
     return error;
   endfunction
 
+  // p (|p|^2 - 16 R2) as the products of p with the high and the low half of the modulus
+  function automatic cma_partial_t cma_partial(cplx_symbol_t symbol, modulus_t modulus);
+    modulus_high_t high;
+    partial_t low;
+    cma_partial_t partial;
+    high = modulus_high_t'(modulus >>> ModulusLowWidth);
+    low = partial_t'({1'b0, modulus[ModulusLowWidth-1:0]});
+    partial.high.re = partial_t'(symbol.re) * partial_t'(high);
+    partial.high.im = partial_t'(symbol.im) * partial_t'(high);
+    partial.low.re = partial_t'(symbol.re) * low;
+    partial.low.im = partial_t'(symbol.im) * low;
+    return partial;
+  endfunction
+
+  // Rounding half of rnd(e, CMA_SHIFT)
+  function automatic cma_t cma_half(cma_shift_t shift);
+    return (shift == '0) ? '0 : cma_t'(1) <<< (shift - cma_shift_t'(1));
+  endfunction
+
+  // e plus the rounding half
+  function automatic cplx_cma_t cma_sum(cma_partial_t partial, cma_t half);
+    cplx_cma_t sum;
+    sum.re = (cma_t'(partial.high.re) <<< ModulusLowWidth) + cma_t'(partial.low.re) + half;
+    sum.im = (cma_t'(partial.high.im) <<< ModulusLowWidth) + cma_t'(partial.low.im) + half;
+    return sum;
+  endfunction
+
   // sat(rnd(e, CMA_SHIFT), 8), with the rounding half already added
   function automatic cplx_error_t cma_error(cplx_cma_t rounded, cma_shift_t shift);
     cma_t re;
@@ -253,7 +293,6 @@ module cpr_eq_error
   symbol_beat_t symbol_q;
   round_beat_t round_q;
   round_beat_t round_output;
-  logic [3:0] smooth_shift_q;
   symbol_beat_t symbol_tracked;
   symbol_beat_t symbol_rotate;
   symbol_beat_t symbol_cma;
@@ -271,7 +310,8 @@ module cpr_eq_error
   cplx_slice_t [Polarizations-1:0][Symbols-1:0] rotated_q;
   modulus_t [Polarizations-1:0][Symbols-1:0] modulus_q;
   cplx_decision_t [Polarizations-1:0][Symbols-1:0] decision_q;
-  cplx_cma_t [Polarizations-1:0][Symbols-1:0] cma_q;
+  cma_partial_t [Polarizations-1:0][Symbols-1:0] cma_partial_q;
+  cma_t cma_half_q;
   cplx_turn_t [Polarizations-1:0][Symbols-1:0] turned_q;
   cplx_cma_t [Polarizations-1:0][Symbols-1:0] cma_round_q;
 
@@ -355,13 +395,6 @@ module cpr_eq_error
   end
 
   // Carrier tracker
-  // The smoother's shift is registered beside the frequency sum, to keep the bank select out of its loop.
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      smooth_shift_q <= bank_settings_q[tag_q[StageFreqSum-1].bank].freq_smooth;
-    end
-  end
-
   cpr_eq_tracker #(
       .CFG(CFG)
   ) u_tracker (
@@ -372,7 +405,7 @@ module cpr_eq_error
       .ring_inner_i(bank_settings_q[tag_q[StageSymbol].bank].ring_inner),
       .ring_outer_i(bank_settings_q[tag_q[StageSymbol].bank].ring_outer),
       .smooth_valid_i(tag_q[StageFreqSum].info.valid),
-      .smooth_shift_i(smooth_shift_q),
+      .smooth_shift_i(bank_settings_q[tag_q[StageFreqSum-1].bank].freq_smooth),
       .omega_threshold_i(bank_settings_q[tag_q[StageSmooth].bank].track_threshold),
       .omega_valid_i(tag_q[StageOmegaCordic].info.valid),
       .theta_threshold_i(bank_settings_q[tag_q[StagePhaseSum].bank].track_threshold),
@@ -429,7 +462,9 @@ module cpr_eq_error
     end
   end
 
-  // Decision and CMA product
+  // Decision and the two halves of the CMA product
+  // We split the modulus into its high and low halves and add the two partial products in the next stage
+  // with the rounding half, because the whole product does not fit one cycle.
   cpr_pipe #(
       .Depth (StageRotate - StageCarrierTrig),
       .data_t(symbol_beat_t)
@@ -456,12 +491,17 @@ module cpr_eq_error
               bank_settings_q[tag_q[StageRotate].bank].level_qpsk,
               bank_settings_q[tag_q[StageRotate].bank].level_16qam
           );
-          cma_q[pol][symbol_index].re <=
-              cma_t'(symbol_cma[pol][symbol_index].re) * cma_t'(modulus_q[pol][symbol_index]);
-          cma_q[pol][symbol_index].im <=
-              cma_t'(symbol_cma[pol][symbol_index].im) * cma_t'(modulus_q[pol][symbol_index]);
+          cma_partial_q[pol][symbol_index] <= cma_partial(
+              symbol_cma[pol][symbol_index], modulus_q[pol][symbol_index]
+          );
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      cma_half_q <= cma_half(bank_settings_q[tag_q[StageRotate].bank].cma_shift);
     end
   end
 
@@ -480,15 +520,10 @@ module cpr_eq_error
     if (advance_i) begin
       for (int pol = 0; pol < Polarizations; pol++) begin
         for (int symbol_index = 0; symbol_index < Symbols; symbol_index++) begin
-          cma_shift_t shift;
-          cma_t half;
-          shift = bank_settings_q[tag_q[StageDecide].bank].cma_shift;
-          half  = (shift == '0) ? '0 : cma_t'(1) <<< (shift - cma_shift_t'(1));
           turned_q[pol][symbol_index] <= turn_decision(
               decision_q[pol][symbol_index], carrier_trig_turn[pol][symbol_index]
           );
-          cma_round_q[pol][symbol_index].re <= cma_q[pol][symbol_index].re + half;
-          cma_round_q[pol][symbol_index].im <= cma_q[pol][symbol_index].im + half;
+          cma_round_q[pol][symbol_index] <= cma_sum(cma_partial_q[pol][symbol_index], cma_half_q);
         end
       end
     end

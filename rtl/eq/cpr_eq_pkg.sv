@@ -28,7 +28,6 @@ package cpr_eq_pkg;
   localparam int unsigned TapFrac = 10;
   localparam int unsigned AccWidth = 24;  // tap accumulator, unity 2^AccFrac
   localparam int unsigned AccFrac = 22;
-  localparam int unsigned AccExtra = AccFrac - TapFrac;
   localparam int unsigned FullWidth = 25;  // FIR output before rounding
   localparam int unsigned SubsetWidth = 10;  // subset symbol p, quarter output LSB
   localparam int unsigned SubsetShift = TapFrac - 2;

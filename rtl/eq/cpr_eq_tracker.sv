@@ -101,6 +101,7 @@ module cpr_eq_tracker
     smooth_t im;
   } cplx_smooth_t;
   typedef logic [SmoothLowWidth-1:0] smooth_low_t;
+  typedef logic [SmoothShiftWidth-1:0] smooth_shift_t;
   typedef logic [LevelWidth-1:0] level_t;
 
   typedef logic [PhaseWidth-1:0] phase_t;
@@ -171,6 +172,53 @@ module cpr_eq_tracker
     return estimate_t'(saturate(wide_t'(value), SumWidth));
   endfunction
 
+  // Carries into every bit of left + right + carry_in, by a parallel prefix of generate and propagate
+  // We build the carries by hand because synthesis makes a ripple chain of the whole width out of any
+  // adder in the smoother's loop, a carry select included. The carry in is taken last, so it may come late.
+  function automatic smooth_t prefix_carries(smooth_t left, smooth_t right, logic carry_in);
+    smooth_t group_generate;
+    smooth_t group_propagate;
+    smooth_t carries;
+    group_generate  = left & right;
+    group_propagate = left ^ right;
+    for (int span = 1; span < SmoothWidth; span = span * 2) begin
+      for (int bit_index = SmoothWidth - 1; bit_index >= span; bit_index--) begin
+        group_generate[bit_index] = group_generate[bit_index] |
+            (group_propagate[bit_index] & group_generate[bit_index-span]);
+        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
+      end
+    end
+    carries = ((group_generate | (group_propagate & {SmoothWidth{carry_in}})) << 1) |
+        smooth_t'(carry_in);
+    return carries;
+  endfunction
+
+  // One part of F + (((E << 8) - F) >>> a), from T >>> a and the low a bits of T = E << 8
+  // The shifted difference is (T >>> a) + (~F >>> a) + c, with c the carry out of the low a bits of
+  // T + ~F + 1, which is T mod 2^a >= F mod 2^a. The three terms go through one carry-save layer and a
+  // single carry-propagate add, and c, found beside them, enters as its carry in.
+  function automatic smooth_t smooth_step(smooth_t smooth, smooth_t target_shift,
+                                          smooth_low_t target_low, smooth_shift_t shift,
+                                          smooth_low_t mask);
+    smooth_t inverse;
+    smooth_t inverse_shift;
+    smooth_low_t inverse_low;
+    smooth_t low_carries;
+    smooth_t sum_bits;
+    smooth_t carry_bits;
+    inverse = ~smooth;
+    inverse_shift = inverse >>> shift;
+    inverse_low = ~(smooth[SmoothLowWidth-1:0] & mask);
+    low_carries = prefix_carries(smooth_t'(target_low), smooth_t'(inverse_low), 1'b1);
+
+    sum_bits = smooth ^ target_shift ^ inverse_shift;
+    carry_bits = ((smooth & target_shift) | (smooth & inverse_shift) | (target_shift & inverse_shift)) <<
+        1;
+    return sum_bits ^ carry_bits ^ prefix_carries(
+        sum_bits, carry_bits, low_carries[SmoothLowWidth]
+    );
+  endfunction
+
   // |re| + |im| >= threshold, with each magnitude as the folded value plus its sign bit
   function automatic logic reaches_threshold(cplx_estimate_t value, logic [SumWidth-1:0] threshold);
     logic [SumWidth-1:0] folded_re;
@@ -222,11 +270,13 @@ module cpr_eq_tracker
   cplx_quartic_t [Polarizations-1:0][Pairs-1:0] freq_quartic;
   cplx_quartic_t [Polarizations-1:0][Pairs-1:0] freq_quartic_q;
   cplx_estimate_t freq_sum;
-  cplx_estimate_t freq_sum_q;
 
   cplx_smooth_t target;
-  cplx_smooth_t inverse;
-  smooth_low_t [1:0] low_carry;
+  smooth_low_t smooth_mask;
+  cplx_smooth_t target_shift_q;
+  smooth_low_t [1:0] target_low_q;
+  smooth_shift_t smooth_shift_q;
+  smooth_low_t smooth_mask_q;
   cplx_smooth_t smooth_next;
   cplx_smooth_t smooth_q;
   cplx_estimate_t smooth_estimate;
@@ -350,28 +400,31 @@ module cpr_eq_tracker
     freq_sum.im = saturate_sum(im);
   end
 
+  // Target of the smoother, shifted beside the sum
+  // Only F's own shift is left to the loop stage.
+  always_comb begin
+    target.re   = smooth_t'(freq_sum.re) <<< SmoothFrac;
+    target.im   = smooth_t'(freq_sum.im) <<< SmoothFrac;
+    smooth_mask = (smooth_low_t'(1) << smooth_shift_i) - smooth_low_t'(1);
+  end
+
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      freq_sum_q <= freq_sum;
+      target_shift_q.re <= target.re >>> smooth_shift_i;
+      target_shift_q.im <= target.im >>> smooth_shift_i;
+      target_low_q[0] <= target.re[SmoothLowWidth-1:0] & smooth_mask;
+      target_low_q[1] <= target.im[SmoothLowWidth-1:0] & smooth_mask;
+      smooth_shift_q <= smooth_shift_i;
+      smooth_mask_q <= smooth_mask;
     end
   end
 
   // Smoother F = F + (((E << 8) - F) >>> a)
-  // We shift the difference as (X >>> a) + (~F >>> a) plus the carry out of the low a bits of X + ~F + 1,
-  // so that the loop holds a single carry chain.
   always_comb begin
-    target.re = smooth_t'(freq_sum_q.re) <<< SmoothFrac;
-    target.im = smooth_t'(freq_sum_q.im) <<< SmoothFrac;
-    inverse.re = ~smooth_q.re;
-    inverse.im = ~smooth_q.im;
-    low_carry[0] = (target.re[SmoothLowWidth-1:0] + inverse.re[SmoothLowWidth-1:0] + smooth_low_t'(1)) ^
-        target.re[SmoothLowWidth-1:0] ^ inverse.re[SmoothLowWidth-1:0];
-    low_carry[1] = (target.im[SmoothLowWidth-1:0] + inverse.im[SmoothLowWidth-1:0] + smooth_low_t'(1)) ^
-        target.im[SmoothLowWidth-1:0] ^ inverse.im[SmoothLowWidth-1:0];
-    smooth_next.re = smooth_q.re + (target.re >>> smooth_shift_i) + (inverse.re >>> smooth_shift_i) +
-        smooth_t'(low_carry[0][smooth_shift_i]);
-    smooth_next.im = smooth_q.im + (target.im >>> smooth_shift_i) + (inverse.im >>> smooth_shift_i) +
-        smooth_t'(low_carry[1][smooth_shift_i]);
+    smooth_next.re =
+        smooth_step(smooth_q.re, target_shift_q.re, target_low_q[0], smooth_shift_q, smooth_mask_q);
+    smooth_next.im =
+        smooth_step(smooth_q.im, target_shift_q.im, target_low_q[1], smooth_shift_q, smooth_mask_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
