@@ -60,7 +60,7 @@ def draw_symbols(rng, count, modulation):
         levels = np.array([-b, -a, a, b], dtype=float)
     else:
         raise ValueError(f"unknown modulation {modulation}")
-    index = rng.integers(0, len(levels), (2, 2, count))
+    index = rng.integers(0, len(levels), (count, 2, 2)).transpose(1, 2, 0)
     return levels[index[:, 0]] + 1j * levels[index[:, 1]]
 
 
@@ -89,7 +89,10 @@ def generate(beats, lanes, seed, modulation="qpsk", snr_db=20.0, rotation="rando
     one for both modulations, which keeps the peaks of either inside 8 bits, so QPSK needs a tap gain of
     about 1.34.
     """
+    # Separate streams for the draws, the symbols, the noise and the phase, so that a longer channel of the
+    # same seed starts with the shorter one
     rng = np.random.default_rng(seed)
+    rng_symbols, rng_noise, rng_phase = (np.random.default_rng([seed, stream]) for stream in (1, 2, 3))
     rotation = _pick(rng, rotation, lambda: haar_unitary(rng))
     if rotation is None:
         rotation = np.eye(2)
@@ -107,13 +110,14 @@ def generate(beats, lanes, seed, modulation="qpsk", snr_db=20.0, rotation="rando
         "modulation": modulation, "snr_db": snr_db, "rotation": rotation, "dgd": dgd,
         "principal_state": principal, "cd": cd, "rolloff": rolloff, "sampling_phase": sampling_phase,
         "linewidth_t": linewidth_t, "freq_offset": freq_offset, "pol_rate": pol_rate, "pol_axis": pol_axis,
-        "baud": baud, "los": [tuple(r) for r in los], "beats": beats, "lanes": lanes, "input_amplitude": input_amplitude, "phase0": phase0,
+        "baud": baud, "los": [tuple(r) for r in los], "beats": beats, "lanes": lanes,
+        "input_amplitude": input_amplitude, "phase0": phase0,
     }
 
     # Symbols, with a guard on either side
     symbols = lanes * beats
     total = symbols + 2 * GUARD
-    sym = draw_symbols(rng, total, modulation)
+    sym = draw_symbols(rng_symbols, total, modulation)
 
     # Static filters in the frequency domain
     samples = 2 * total
@@ -140,7 +144,7 @@ def generate(beats, lanes, seed, modulation="qpsk", snr_db=20.0, rotation="rando
     es = np.mean(np.abs(sym) ** 2)
     sigma2 = es / 10.0 ** (snr_db / 10.0) if snr_db is not None else 0.0
     if sigma2 > 0:
-        white = (rng.normal(size=(2, n_fft)) + 1j * rng.normal(size=(2, n_fft))) * math.sqrt(sigma2 / 2)
+        white = (rng_noise.normal(size=(n_fft, 2, 2)) @ np.array([1, 1j])).T * math.sqrt(sigma2 / 2)
         # The matched filter has unit mean power gain on this grid
         noise = np.fft.ifft(np.fft.fft(white, axis=1) * matched, axis=1)[:, :samples]
     else:
@@ -156,7 +160,7 @@ def generate(beats, lanes, seed, modulation="qpsk", snr_db=20.0, rotation="rando
     field = np.einsum("ikn,kn->in", jones, signal) + noise
 
     # Carrier: frequency offset and Wiener phase, common to both polarizations
-    steps = rng.normal(0.0, math.sqrt(2 * math.pi * linewidth_t * 0.5), samples) if linewidth_t > 0 \
+    steps = rng_phase.normal(0.0, math.sqrt(2 * math.pi * linewidth_t * 0.5), samples) if linewidth_t > 0 \
         else np.zeros(samples)
     index = np.arange(samples) - 2 * GUARD
     phase = phase0 + 2 * math.pi * freq_offset * 0.5 * index + np.cumsum(steps)

@@ -7,7 +7,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+sys.path.append(str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 from cpr_model import ATAN_TABLE, cordic_z, rnd, sat, trig  # noqa: E402,F401
 
 # Builds, picked by CPR_EQ_BUILD in the environment

@@ -10,6 +10,8 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+# make_cases first, because eq_model puts the engine's model folder, which has its own make_cases, ahead
+import make_cases as mc  # noqa: E402
 import eq_metrics as mt  # noqa: E402
 import eq_model as em  # noqa: E402
 
@@ -91,8 +93,17 @@ class Table:
             print("  " + "  ".join(str(v).ljust(w) for v, w in zip(row, widths)))
 
 
+def case_name(folder):
+    """The name in the stimulus's title line, else the folder's."""
+    stim = folder / "stim.txt"
+    if stim.exists():
+        first = stim.read_text().split("\n", 1)[0]
+        if first.startswith("# ") and "," in first:
+            return first[2:].split(",", 1)[0].strip()
+    return folder.name
+
+
 def definition_of(name):
-    import make_cases as mc
     found = mc.load_definitions([name])
     if not found:
         raise ValueError(f"no case definition named {name}")
@@ -101,7 +112,6 @@ def definition_of(name):
 
 def baseline_without_rotation(name, lanes):
     """Bit-true and float outputs of the same case with the polarization standing still."""
-    import make_cases as mc
     definition = copy.deepcopy(definition_of(name))
     channel = definition["channel"]
     for part in [channel] + channel.get("segments", []):
@@ -136,7 +146,7 @@ def check(folder):
     if isinstance(params, dict):
         params = [params]
     lanes = int(reference["lanes"])
-    name = folder.name
+    name = case_name(folder)
     kind = targets.get("kind")
     table = Table()
     if not targets:

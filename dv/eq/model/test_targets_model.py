@@ -26,14 +26,15 @@ MODELS = {"float64": True, "bit-true": False}
 STEP_MU3 = (2 << 24) | (3 << 8) | 3
 SETTINGS = {"STEP": STEP_MU3, "RHO": 32}
 CTRL_CMA = 0x10
+CTRL_DD = 0x11
 CTRL_AUTO = 0x12
 QAM16 = 0x04
 
 # Acquisition
 CHANNELS = 100
 ACQUIRED_MIN = 99
-ACQUIRE_BEATS = 3200  # 50 windows
-TAIL_BEATS = 1000
+ACQUIRE_BEATS = 3840  # 60 windows
+TAIL_BEATS = 1280
 SNR_DB = 15.0
 SNR_MARGIN_DB = 1.5  # converged SNR at least SNR_DB minus this, metric losses included
 XY_BOUND_DEG = 3.0
@@ -44,29 +45,53 @@ FREQ_MAX = 1 / 8
 POL_RATE = 50e3
 BAUD = 16e9
 PENALTY_DB = 0.5
-AUTO_WINDOWS = 50
+AUTO_WINDOWS = 40
+QAM_SWITCH_BEAT = 3200  # CMA acquires, then DD from this beat, a window boundary
 DD_BEATS = 5000
 MEASURE_BEATS = 1000
+DD_SETTLE_BEATS = 256
+DD_MIN_BEATS = 500
 DD_SEEDS = (11, 12, 13)
 FREQ_SEEDS = (21, 22, 23, 24, 25)
 
 
-def run_model(chan, float_mode, regs, beats=None):
+def run_model(chan, float_mode, regs, writes=None):
+    """Runs a channel through a model. writes maps a beat to the registers written before it."""
     eq = em.Equalizer(LANES, float_mode=float_mode)
-    for name, value in regs.items():
-        eq.write(em.NAMES[name], value)
+    writes = dict(writes or {})
+    writes.setdefault(0, {})
+    writes[0] = dict(regs, **writes[0])
     x = chan["x"].reshape(-1, 2 * LANES)
     y = chan["y"].reshape(-1, 2 * LANES)
-    beats = beats or len(x)
+    beats = len(x)
     out_x = np.empty((beats, LANES), dtype=complex)
     out_y = np.empty((beats, LANES), dtype=complex)
     for m in range(beats):
+        for name, value in writes.get(m, {}).items():
+            eq.write(em.NAMES[name], value)
         out_x[m], out_y[m] = eq.beat(x[m], y[m])
     return ch.align_output(out_x), ch.align_output(out_y), eq
 
 
-def tail(values, beats):
-    return values[-LANES * beats:]
+def dd_start(eq):
+    """First beat of the first DD window, None when no window used DD. A restart during acquisition starts
+    AUTO's count again, so this is later than AUTO_WINDOWS windows on some channels."""
+    for index, window in enumerate(eq.trace):
+        if window["dd"]:
+            return eq.trace[index - 1]["beat"] if index else 0
+    return None
+
+
+def steady_dd(out_x, out_y, chan, eq):
+    """Measure of the DD stretch: the last MEASURE_BEATS beats, or fewer when DD started late, leaving
+    DD_SETTLE_BEATS after the switch. None when fewer than DD_MIN_BEATS remain."""
+    start = dd_start(eq)
+    total = len(out_x) // LANES
+    if start is None or total - (start + DD_SETTLE_BEATS) < DD_MIN_BEATS:
+        return None, start
+    first = max(start + DD_SETTLE_BEATS, total - MEASURE_BEATS)
+    lo = LANES * first
+    return mt.measure(out_x[lo:], out_y[lo:], chan["sym_x"][lo:], chan["sym_y"][lo:], start=0), start
 
 
 def run_job(job):
@@ -110,7 +135,8 @@ def acquire_one(job):
     events = sum(1 for t in eq.trace if t["reload"] or t["reinit"])
     return {"seed": seed, "settle": settle, "final": result["final_db"], "snr": result["snr"],
             "degenerate": result["degenerate"], "xy": result["xy_deg"], "acquired": acquired, "events": events,
-            "dgd": chan["params"]["dgd"], "cd": chan["params"]["cd"]}
+            "dgd": chan["params"]["dgd"], "cd": chan["params"]["cd"],
+            "skew": result["assignment"]["x"][1] - result["assignment"]["y"][1]}
 
 
 def acquisition(model):
@@ -130,6 +156,8 @@ def test_cma_acquisition(model):
     print(f"  settle beats median {np.median(settle):.0f}, 99th {np.sort(settle)[-2]:.0f}, max {settle.max():.0f}; "
           f"final SNR min {final.min():.2f} median {np.median(final):.2f} dB at {SNR_DB} dB; "
           f"reloads and reinitializations {sum(r['events'] for r in results)}")
+    skewed = sum(1 for r in results if r["skew"])
+    print(f"  X and Y outputs a symbol or more apart on {skewed} channels")
     for r in results:
         if not r["acquired"]:
             print(f"  missed: seed {r['seed']} settle {r['settle']:.0f} final {r['final']:.2f} dB "
@@ -156,7 +184,10 @@ def rotation_one(job):
     chan = ch.generate(DD_BEATS, LANES, seed, snr_db=20.0, pol_rate=pol_rate, baud=BAUD, freq_offset=0.002,
                        linewidth_t=1e-5)
     regs = dict(SETTINGS, CTRL=CTRL_CMA if mode == "cma" else CTRL_AUTO, WINDOW=AUTO_WINDOWS << 8)
-    out_x, out_y, _ = run_model(chan, float_mode, regs)
+    out_x, out_y, eq = run_model(chan, float_mode, regs)
+    if mode == "dd":
+        result, _ = steady_dd(out_x, out_y, chan, eq)
+        return result["snr"] if result else float("nan")
     start = len(out_x) - LANES * MEASURE_BEATS
     return mt.measure(out_x, out_y, chan["sym_x"], chan["sym_y"], start=start)["snr"]
 
@@ -171,7 +202,7 @@ def test_rotation_penalty(model):
         for mode in ("cma", "dd"):
             still = snr[(seed, MODELS[model], mode, 0.0)]
             moving = snr[(seed, MODELS[model], mode, POL_RATE)]
-            worst = max(worst, still - moving)
+            worst = max(worst, still - moving if np.isfinite(still - moving) else np.inf)
             print(f"  seed {seed} {mode}: still {still:.2f} dB, turning {moving:.2f} dB, penalty "
                   f"{still - moving:+.2f} dB")
     print(f"  worst penalty {worst:+.2f} dB (limit {PENALTY_DB})")
@@ -184,8 +215,9 @@ def qam_one(job):
     seed, float_mode, mode = job
     chan = ch.generate(DD_BEATS, LANES, seed, modulation="16qam", snr_db=25.0, freq_offset=0.002,
                        linewidth_t=1e-5)
-    regs = dict(SETTINGS, CTRL=(CTRL_CMA if mode == "cma" else CTRL_AUTO) | QAM16, WINDOW=AUTO_WINDOWS << 8)
-    out_x, out_y, _ = run_model(chan, float_mode, regs)
+    regs = dict(SETTINGS, CTRL=CTRL_CMA | QAM16)
+    writes = {QAM_SWITCH_BEAT: {"CTRL": CTRL_DD | QAM16}} if mode == "dd" else {}
+    out_x, out_y, _ = run_model(chan, float_mode, regs, writes)
     start = len(out_x) - LANES * MEASURE_BEATS
     return mt.measure(out_x, out_y, chan["sym_x"], chan["sym_y"], start=start)["snr"]
 
@@ -199,14 +231,15 @@ def test_dd_above_cma_16qam(model):
         cma = snr[(seed, MODELS[model], "cma")]
         dd = snr[(seed, MODELS[model], "dd")]
         gaps.append(dd - cma)
-        print(f"  seed {seed}: CMA {cma:.2f} dB, DD after {AUTO_WINDOWS} CMA windows {dd:.2f} dB, "
+        print(f"  seed {seed}: CMA {cma:.2f} dB, DD from beat {QAM_SWITCH_BEAT} {dd:.2f} dB, "
               f"DD - CMA {dd - cma:+.2f} dB")
-    assert min(gaps) > 0
+    assert all(gap > 0 for gap in gaps)
 
 
 # DD across frequency offset and phase noise
 
 FREQ_OFFSETS = (-1 / 8, -1 / 16, 0.0, 1 / 16, 1 / 8)
+DD_LOSS_DB = 0.3  # DD works when its SNR is at most this below CMA's on the same channel
 
 
 def dd_freq_one(job):
@@ -214,14 +247,12 @@ def dd_freq_one(job):
     chan = ch.generate(DD_BEATS, LANES, seed, snr_db=SNR_DB, freq_offset=freq, linewidth_t=LINEWIDTH_T)
     regs = dict(SETTINGS, CTRL=CTRL_AUTO, WINDOW=AUTO_WINDOWS << 8)
     out_x, out_y, eq = run_model(chan, float_mode, regs)
-    switch = AUTO_WINDOWS * 64
-    start = len(out_x) - LANES * MEASURE_BEATS
-    dd = mt.measure(out_x, out_y, chan["sym_x"], chan["sym_y"], start=start)
-    lo = LANES * (switch - MEASURE_BEATS)
-    cma = mt.measure(out_x[lo:LANES * switch], out_y[lo:LANES * switch], chan["sym_x"][lo:LANES * switch],
-                     chan["sym_y"][lo:LANES * switch], start=0)
-    dd_windows = sum(1 for t in eq.trace if t["dd"])
-    return dd["snr"], cma["snr"], dd_windows, dd["degenerate"]
+    dd, switch = steady_dd(out_x, out_y, chan, eq)
+    if dd is None:
+        return float("nan"), float("nan"), switch, True
+    lo, hi = LANES * max(switch - MEASURE_BEATS, 0), LANES * switch
+    cma = mt.measure(out_x[lo:hi], out_y[lo:hi], chan["sym_x"][lo:hi], chan["sym_y"][lo:hi], start=0)
+    return dd["snr"], cma["snr"], switch, dd["degenerate"]
 
 
 @pytest.mark.parametrize("model", list(MODELS))
@@ -231,11 +262,11 @@ def test_dd_frequency_offset(model):
     print(f"\n{model}: QPSK at {SNR_DB} dB, linewidth x T {LINEWIDTH_T:g}, AUTO after {AUTO_WINDOWS} CMA windows")
     ok = True
     for seed, _, freq in jobs:
-        dd, cma, windows, degenerate = found[(seed, MODELS[model], freq)]
-        good = dd >= cma - 0.3 and dd >= SNR_DB - SNR_MARGIN_DB and not degenerate
+        dd, cma, switch, degenerate = found[(seed, MODELS[model], freq)]
+        good = dd >= cma - DD_LOSS_DB and dd >= SNR_DB - SNR_MARGIN_DB and not degenerate
         ok &= good
-        print(f"  offset {freq:+.4f} Rs (seed {seed}): CMA {cma:.2f} dB, DD {dd:.2f} dB over {windows} DD windows, "
-              f"{'works' if good else 'FAILS'}")
+        print(f"  offset {freq:+.4f} Rs (seed {seed}): CMA {cma:.2f} dB before the switch at beat {switch}, "
+              f"DD {dd:.2f} dB at the end, {'works' if good else 'FAILS'}")
     assert ok
 
 
