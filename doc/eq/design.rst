@@ -282,3 +282,35 @@ CMA restores the gain that a small turn changes, and the turn moves only the Y r
 its phase and Y follows it in every mode. Leakage keeps the taps of the out-of-band half of the fractionally
 spaced filters from drifting, and the LOS rule keeps a long loss of signal from leaking the taps to zero,
 from where CMA could not restart. A zero output in CMA is caught by the floor and reloaded.
+
+Targets
+-------
+
+The specification's targets are measured by the tests named in the table. The SNR of an output is measured
+against the transmitted symbols after taking out the carrier phase per block of symbols, a swap of the
+polarizations and a delay of up to three symbols, which the equalizer leaves free (``dv/eq/model/eq_metrics.py``).
+The acquisition bound and the X-Y bound are ours, because the specification leaves them to the design.
+
+================================ ============================================ ====================================
+Target                           Limit                                        Test
+================================ ============================================ ====================================
+Accuracy                         converged output SNR of the RTL within       ``eq_targets.py`` on every case with
+                                 0.3 dB of the float64 model, QPSK and 16QAM  an SNR target (``make test``)
+CMA acquisition                  SNR within 1 dB of its final value within    ``test_cma_acquisition``, model,
+                                 3,840 beats (60 windows of 64) on at least   100 random channels
+                                 99 of 100 random channels, no degenerate
+                                 end state in any
+Tracking                         a polarization rotation of 50 krad/s at      ``pol_rotation_50krad`` (RTL) and
+                                 16 GBd costs at most 0.5 dB, CMA and DD      ``test_rotation_penalty`` (model)
+DD benefit                       in 16QAM at equal step, DD's steady-state    ``register_switch_cma_dd_16qam``
+                                 SNR above CMA's                              (RTL), ``test_dd_above_cma_16qam``
+DD range                         DD works at frequency offsets up to ±Rs/8    ``test_dd_frequency_offset`` (model)
+                                 and linewidth times symbol time up to 1e-4   and the ``auto_switch_*`` cases
+X-Y phase                        converged X-Y output phase difference within ``retarder_xy_phase``,
+                                 3 degrees modulo a quarter turn              ``random_unitary_xy_phase``,
+                                                                              ``test_xy_phase``
+================================ ============================================ ====================================
+
+The settings that reach these figures at 48 lanes are the reset values with ``RHO`` = 32 for acquisition (the
+reset value of 128 catches only stronger correlations). At 12 lanes the subset is a quarter the size, and
+``STEP`` = 0x0200_0101 gives the same speed.
