@@ -41,8 +41,9 @@ Unit                Instance          Job                                       
 =================== ================= ============================================================ =========
 Ingress             ``cpr_eq_ingress`` handshake, N - 2 samples of history, beat count, window       1
                                       tags, the window's settings and AUTO's count
-Butterfly FIR       ``cpr_eq_fir``    4N complex products per output, one carry-save tree per      4
-                                      output component
+Butterfly FIR       ``cpr_eq_fir``    4N complex products per output in the three-multiply form,   4
+                                      a carry-save tree per input polarization and sum, merged in
+                                      the next stage
 Output              ``cpr_eq_output`` rounding, saturation, two-entry buffer, stall request         2
 Tracker and error   ``cpr_eq_error``  frequency, phase accumulator, beat phase, slicer, CMA or DD   32
                                       error, quantization

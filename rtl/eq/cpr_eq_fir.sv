@@ -1,11 +1,11 @@
 // Butterfly FIR, four complex filters of N taps on 2L outputs
 //
 // We form every complex product in the three-multiply form, (a + jb)(c + jd) = (k1 - k3) + j(k1 + k2) with
-// k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). The pre-adds of the taps and samples are shared by all
-// their readers, and each output keeps three sums of 2N products, which synthesis builds as one carry-save
-// tree each with a single carry-propagate add. Stage 1 registers local copies of the taps per group of lanes
-// and the samples, stage 2 the three sums and stage 3 the output. Stage 4 only holds the output, which gives
-// placement a free cycle to carry it to the output unit and the tracker.
+// k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). Stage 1 registers the pre-added taps and samples as local
+// copies per group of lanes. Stage 2 adds the products of each input polarization into a partial sum of its
+// own, which keeps the adder tree and its carry network short, and stage 3 adds the two halves into the real
+// and imaginary parts. Stage 4 only holds the output, which gives placement a free cycle to carry it to the
+// output unit and the tracker.
 module cpr_eq_fir #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT
 ) (
@@ -31,6 +31,11 @@ module cpr_eq_fir #(
   // a few dozen pins.
   localparam int unsigned LanesPerGroup = 4;
   localparam int unsigned Groups = (Lanes + LanesPerGroup - 1) / LanesPerGroup;
+  // A sample bit feeds every tap bit of its products, so its copies serve two lanes each.
+  localparam int unsigned LanesPerPair = 2;
+  localparam int unsigned Pairs = Lanes / LanesPerPair;
+  // Window elements that the lanes of one pair read
+  localparam int unsigned PairSamples = 2 * LanesPerPair + Taps - 2;
   localparam int unsigned Polarizations = 2;
 
   typedef logic signed [SampleWidth:0] sample_sum_t;
@@ -52,6 +57,7 @@ module cpr_eq_fir #(
 
   typedef gauss_tap_t [Filters-1:0][Taps-1:0] tap_set_t;
   typedef gauss_sample_t [WindowSamples-1:0] sample_window_t;
+  typedef gauss_sample_t [PairSamples-1:0] pair_window_t;
 
   // The three product sums of one output, re = common - real_term and im = common + imag_term
   typedef struct packed {
@@ -60,7 +66,8 @@ module cpr_eq_fir #(
     full_t real_term;
   } product_sums_t;
 
-  typedef product_sums_t [Polarizations-1:0] lane_sums_t;
+  // Partial sums of one lane by output and input polarization
+  typedef product_sums_t [Polarizations-1:0][Polarizations-1:0] lane_partials_t;
   typedef cplx_full_t [Polarizations-1:0] lane_output_t;
 
   function automatic gauss_sample_t gauss_sample(cplx8_t value);
@@ -89,10 +96,10 @@ module cpr_eq_fir #(
   // Synthesis would merge equal registers, so keep marks each local copy as its own.
   (* keep *) tap_set_t [Groups-1:0] tap_q;
   sample_window_t [Polarizations-1:0] sample_d;
-  sample_window_t [Polarizations-1:0] sample_q;
+  (* keep *) pair_window_t [Pairs-1:0][Polarizations-1:0] sample_q;
 
-  lane_sums_t [Lanes-1:0] sums_d;
-  lane_sums_t [Lanes-1:0] sums_q;
+  lane_partials_t [Lanes-1:0] partial_d;
+  lane_partials_t [Lanes-1:0] partial_q;
   lane_output_t [Lanes-1:0] output_d;
   lane_output_t [Lanes-1:0] output_q;
   lane_output_t [Lanes-1:0] output_late_q;
@@ -108,7 +115,7 @@ module cpr_eq_fir #(
 
   assign info_o = info_q[Stages-1];
 
-  // Stage 1: tap copies and samples with their pre-adds
+  // Stage 1: tap and sample copies with their pre-adds
   always_comb begin
     for (int filter = 0; filter < Filters; filter++) begin
       for (int k = 0; k < Taps; k++) begin
@@ -121,31 +128,42 @@ module cpr_eq_fir #(
     end
   end
 
+  // Pair p reads window elements from 2 * LanesPerPair * p on.
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       for (int group = 0; group < Groups; group++) begin
         tap_q[group] <= tap_d;
       end
-      sample_q <= sample_d;
+      for (int pair = 0; pair < Pairs; pair++) begin
+        for (int source = 0; source < Polarizations; source++) begin
+          for (int offset = 0; offset < PairSamples; offset++) begin
+            sample_q[pair][source][offset] <= sample_d[source][2*LanesPerPair*pair+offset];
+          end
+        end
+      end
     end
   end
 
-  // Stage 2: three sums of products per output
+  // Stage 2: partial sums of products by input polarization
   // Filter 2p + q takes input polarization q into output polarization p, and tap k of lane n reads window
   // element 2n + N - 1 - k.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       for (int target = 0; target < Polarizations; target++) begin
-        sums_d[lane][target] = '0;
         for (int source = 0; source < Polarizations; source++) begin
+          partial_d[lane][target][source] = '0;
           for (int k = 0; k < Taps; k++) begin
             gauss_tap_t tap;
             gauss_sample_t sample;
             tap = tap_q[lane/LanesPerGroup][Polarizations*target+source][k];
-            sample = sample_q[source][2*lane+Taps-1-k];
-            sums_d[lane][target].common += product(full_t'(tap.re), full_t'(sample.sum));
-            sums_d[lane][target].imag_term += product(full_t'(tap.diff), full_t'(sample.re));
-            sums_d[lane][target].real_term += product(full_t'(tap.sum), full_t'(sample.im));
+            sample = sample_q[lane/LanesPerPair][source][2*(lane%LanesPerPair)+Taps-1-k];
+            partial_d[lane][target][source].common += product(full_t'(tap.re), full_t'(sample.sum));
+            partial_d[lane][target][source].imag_term += product(
+                full_t'(tap.diff), full_t'(sample.re)
+            );
+            partial_d[lane][target][source].real_term += product(
+                full_t'(tap.sum), full_t'(sample.im)
+            );
           end
         end
       end
@@ -154,16 +172,21 @@ module cpr_eq_fir #(
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      sums_q <= sums_d;
+      partial_q <= partial_d;
     end
   end
 
-  // Stage 3: real and imaginary parts
+  // Stage 3: halves merged into real and imaginary parts
+  // The partial sums wrap like the whole sum, so the result is exact in FullWidth bits.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       for (int target = 0; target < Polarizations; target++) begin
-        output_d[lane][target].re = sums_q[lane][target].common - sums_q[lane][target].real_term;
-        output_d[lane][target].im = sums_q[lane][target].common + sums_q[lane][target].imag_term;
+        product_sums_t first;
+        product_sums_t second;
+        first = partial_q[lane][target][0];
+        second = partial_q[lane][target][1];
+        output_d[lane][target].re = first.common + second.common - first.real_term - second.real_term;
+        output_d[lane][target].im = first.common + second.common + first.imag_term + second.imag_term;
       end
     end
   end
@@ -188,6 +211,10 @@ module cpr_eq_fir #(
 
   // Assertions
 `ifndef SYNTHESIS
+  if (Lanes % LanesPerPair != 0) begin : g_lanes_check
+    $error("cpr_eq_fir: the lane count must be even");
+  end
+
   // The disable terms read the reset as a plain signal, which Verilator takes for a synchronous use
   // verilator lint_off SYNCASYNCNET
   info_t [Stages-1:0] shadow_q;
@@ -218,11 +245,16 @@ module cpr_eq_fir #(
       advance_i && info_i.valid |=> tap_q[0] == $past(
       tap_d
   ));
-  a_samples_at_advance :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance_i && info_i.valid |=> sample_q == $past(
-      sample_d
-  ));
+
+  for (genvar pair = 0; pair < Pairs; pair++) begin : g_sample_checks
+    for (genvar source = 0; source < Polarizations; source++) begin : g_source
+      a_samples_at_advance :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          advance_i && info_i.valid |=> sample_q[pair][source] == $past(
+          sample_d[source][2*LanesPerPair*pair+:PairSamples]
+      ));
+    end
+  end
 
   for (genvar group = 1; group < Groups; group++) begin : g_copy_checks
     a_copies_agree :
