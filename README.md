@@ -153,7 +153,12 @@ The whole 12-lane build is routed in one run.
   stages met with +182 ps when the unit was synthesized alone. Modulation removal was met in an earlier run,
   and a one-hot form of its switch-lane select was tried and cost more than it saved. The placement estimate
   of synthesis meets the clock by only +7.0 ps in this run, and the routed 12-lane build meets it at both
-  corners.
+  corners. A further attempt pipelined the feed-forward stages that miss (the filter's multiply-adds off the
+  beat loop and its lag term over two stages, latency 40, and modulation removal's selects a stage ahead),
+  bit-exact against every engine test. Synthesis then met its placement estimate by +45.0 ps, but spent the
+  freed time on smaller adders, so the ideal-clock view fell to -387 ps, the routed 12-lane WC setup slack
+  fell from +290.0 to +185.2 ps and the area grew by 6 percent. The released RTL is therefore kept, and its
+  -270 ps stays the best figure of this view.
 - In `target_offsets_mid_p64/target`, 2 of the 84 single-polarization offsets of the RTL cases (2.4 percent,
   limit 2) move the good polarization for one pilot interval. The rule does this in about 1.9 percent of quarter-turn
   offsets at Q = 9 dB (model, 40,000 events), so the limit is met with little margin and a group of 84 offsets
@@ -173,7 +178,10 @@ The whole 12-lane build is routed in one run.
   are not checked. If `make equiv` reaches its own time limit, only the checker's parent process is stopped.
 - Gate-level simulation uses the cell models without delays, so it checks function and reset behaviour, not
   timing. The cases `regs_all` and `regs_new` cannot be written for 12 lanes, because their expected STATUS
-  reads hold only at 48 lanes.
+  reads hold only at 48 lanes. The same holds for `restart_mid_traffic`, one of the six default cases of
+  `make gls`: at 12 lanes the model reads STATUS as 0x8 where the case expects 0x9 after the first restart,
+  so `make gls` with its default cases stops while writing them. A run with `GLS_CASES` naming the other
+  five cases is not affected. The gate-level figures above come from the release run.
 - Under Verilator the flip-flops start from random values, and a flip-flop behind the synchronized reset is
   reset only by a falling edge of that reset or by a clock edge. When the synchronizer's output starts at 0,
   it never falls, so those flip-flops hold random values until the first clock edge, and the reset checks at
