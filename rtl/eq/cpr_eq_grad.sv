@@ -3,7 +3,9 @@
 // The input samples that the subset lanes read wait in a delay line until their beat's errors arrive. Each
 // beat then takes three stages: the products of a pair of lanes, the sum over the pairs, and the addition
 // into the window's sums, which the first beat of a window restarts. After the last beat we scale the sums
-// by the window length, and the loss-of-signal, floor and degeneracy decisions follow in three more stages.
+// by the window length, and the loss-of-signal, floor and degeneracy decisions follow in four more stages.
+// These take the squares and the power product in parts, and the wide sums as a low half with its carry and
+// a high half, so that no stage holds a wide multiply or a long carry.
 module cpr_eq_grad #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT
 ) (
@@ -52,6 +54,30 @@ module cpr_eq_grad #(
   localparam int unsigned ThresholdWidth = $bits(window_i.settings.los_threshold);
   localparam int unsigned LimitWidth = (InputMeanWidth > ThresholdWidth) ? InputMeanWidth : ThresholdWidth;
 
+  // Squares of a mean correlation part, from its high and low halves
+  localparam int unsigned SplitLow = CorrMeanWidth / 2;
+  localparam int unsigned SplitHigh = CorrMeanWidth - SplitLow;
+  localparam int unsigned HighSquareWidth = 2 * SplitHigh;
+  localparam int unsigned MixedWidth = SplitHigh + SplitLow + 1;
+  localparam int unsigned LowSquareWidth = 2 * SplitLow;
+
+  // Sum of the six terms of a square, as a low half with its carry and a high half
+  localparam int unsigned SquareTerms = 6;
+  localparam int unsigned SquareSplit = SquareWidth / 2;
+  localparam int unsigned SquareLowWidth = SquareSplit + $clog2(SquareTerms);
+
+  // Degeneracy limit RHO P_X P_Y, from the products of the halves of P_X and P_Y
+  localparam int unsigned RhoWidth = $bits(window_i.settings.rho);
+  localparam int unsigned PowerSplit = MeanWidth / 2;
+  localparam int unsigned PowerHalfWidth = MeanWidth - PowerSplit;
+  localparam int unsigned RhoPowerWidth = RhoWidth + PowerHalfWidth;
+  localparam int unsigned LimitPartWidth = RhoPowerWidth + PowerHalfWidth;
+  localparam int unsigned LimitTerms = 4;
+  localparam int unsigned LimitSplit = CompareWidth / 2;
+  localparam int unsigned LimitCarryWidth = $clog2(LimitTerms);
+  localparam int unsigned LimitLowWidth = LimitSplit + LimitCarryWidth;
+  localparam int unsigned LimitHighWidth = CompareWidth - LimitSplit;
+
   typedef enum int unsigned {
     LagZero,
     LagPlus,
@@ -89,7 +115,25 @@ module cpr_eq_grad #(
     corr_mean_t im;
   } cplx_corr_mean_t;
   typedef logic [SquareWidth-1:0] square_t;
+  typedef struct packed {
+    logic [HighSquareWidth-1:0] high;
+    logic signed [MixedWidth-1:0] mixed;
+    logic [LowSquareWidth-1:0] low;
+  } square_parts_t;
+  typedef struct packed {
+    square_parts_t re;
+    square_parts_t im;
+  } cplx_square_parts_t;
+  typedef square_t [SquareTerms-1:0] square_terms_t;
+  typedef logic [SquareLowWidth-1:0] square_low_t;
+  typedef logic [SquareWidth-SquareSplit-1:0] square_high_t;
+  typedef logic [PowerHalfWidth-1:0] power_half_t;
+  typedef logic [RhoPowerWidth-1:0] rho_power_t;
+  typedef logic [LimitPartWidth-1:0] limit_part_t;
   typedef logic [CompareWidth-1:0] compare_t;
+  typedef logic [LimitLowWidth-1:0] limit_low_t;
+  typedef logic [LimitHighWidth-1:0] limit_high_t;
+  typedef logic signed [LimitHighWidth:0] limit_diff_t;
   typedef logic [LimitWidth-1:0] limit_t;
 
   typedef enum int unsigned {
@@ -140,12 +184,33 @@ module cpr_eq_grad #(
     return cplx8_t'(value);
   endfunction
 
-  function automatic square_t magnitude(cplx_corr_mean_t value);
-    logic signed [SquareWidth-1:0] re_square;
-    logic signed [SquareWidth-1:0] im_square;
-    re_square = value.re * value.re;
-    im_square = value.im * value.im;
-    return square_t'(re_square) + square_t'(im_square);
+  // A part is high 2^SplitLow + low, with the low half unsigned
+  function automatic square_parts_t square_parts(corr_mean_t value);
+    square_parts_t parts;
+    logic signed [SplitHigh-1:0] high;
+    logic signed [SplitLow:0] low;
+    high = value[CorrMeanWidth-1:SplitLow];
+    low = {1'b0, value[SplitLow-1:0]};
+    parts.high = HighSquareWidth'(high * high);
+    parts.mixed = MixedWidth'(high * low);
+    parts.low = LowSquareWidth'(value[SplitLow-1:0] * value[SplitLow-1:0]);
+    return parts;
+  endfunction
+
+  function automatic square_terms_t square_terms(cplx_square_parts_t parts);
+    square_terms_t terms;
+    terms[0] = square_t'(parts.re.high) << (2 * SplitLow);
+    terms[1] = square_t'(parts.re.mixed) << (SplitLow + 1);
+    terms[2] = square_t'(parts.re.low);
+    terms[3] = square_t'(parts.im.high) << (2 * SplitLow);
+    terms[4] = square_t'(parts.im.mixed) << (SplitLow + 1);
+    terms[5] = square_t'(parts.im.low);
+    return terms;
+  endfunction
+
+  function automatic power_half_t power_half(mean_t value, int unsigned half);
+    return (half == 0) ? power_half_t'(value[PowerSplit-1:0]) :
+        power_half_t'(value[MeanWidth-1:PowerSplit]);
   endfunction
 
   subset_samples_t window_now;
@@ -179,14 +244,27 @@ module cpr_eq_grad #(
   cplx_corr_mean_t [Lags-1:0] corr_mean_q;
   logic scaled_q;
 
-  square_t [Lags-1:0] corr_square_q;
-  square_t power_product_q;
+  // Synthesis would merge this copy with the result's, so keep marks it as its own.
+  (* keep *) logic [RhoWidth-1:0] rho_q;
+
+  cplx_square_parts_t [Lags-1:0] corr_parts_q;
+  rho_power_t [1:0] rho_power_q;
   logic los_q;
   logic low_q;
+  logic split_q;
+
+  square_low_t [Lags-1:0] corr_low;
+  square_high_t [Lags-1:0] corr_high;
+  square_low_t [Lags-1:0] corr_low_q;
+  square_high_t [Lags-1:0] corr_high_q;
+  limit_part_t [1:0][1:0] limit_parts_q;
   logic squared_q;
 
-  compare_t [Lags-1:0] corr_norm_q;
-  compare_t power_limit_q;
+  square_t [Lags-1:0] corr_square_q;
+  limit_low_t limit_low;
+  limit_high_t limit_high;
+  limit_low_t limit_low_q;
+  limit_high_t limit_high_q;
   logic weighed_q;
 
   logic reinit_last_q;
@@ -356,6 +434,7 @@ module cpr_eq_grad #(
       error_power_q <= power_sum_q[PowerError];
       omega_q <= omega_last_q;
       dtheta_q <= AngleWidth'(theta_sum_q >>> window_q.window_log);
+      rho_q <= window_q.settings.rho;
       input_mean_q <= InputMeanWidth'(power_sum_q[PowerInput] >> window_q.window_log);
       power_x_mean_q <= MeanWidth'(power_sum_q[PowerX] >> window_q.window_log);
       power_y_mean_q <= MeanWidth'(power_sum_q[PowerY] >> window_q.window_log);
@@ -369,14 +448,17 @@ module cpr_eq_grad #(
     end
   end
 
-  // Stage 5, squares and the thresholds. Stages 5 and 6 read registers that hold still from one window's
-  // end to the next, so they run on every advance.
+  // Stage 5, parts of the squares and the thresholds. Stages 5 to 7 read registers that hold still from one
+  // window's end to the next, so they run on every advance.
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       for (int lag = 0; lag < Lags; lag++) begin
-        corr_square_q[lag] <= magnitude(corr_mean_q[lag]);
+        corr_parts_q[lag].re <= square_parts(corr_mean_q[lag].re);
+        corr_parts_q[lag].im <= square_parts(corr_mean_q[lag].im);
       end
-      power_product_q <= square_t'(power_x_mean_q) * square_t'(power_y_mean_q);
+      for (int half = 0; half < 2; half++) begin
+        rho_power_q[half] <= rho_power_t'(rho_q) * rho_power_t'(power_half(power_x_mean_q, half));
+      end
       los_q <= limit_t'(input_mean_q) < limit_t'(window_result_q.settings.los_threshold);
       low_q <= (window_result_q.settings.mode inside {ModeCma, ModeAuto}) &&
           ((limit_t'(power_x_mean_q) < limit_t'(window_result_q.settings.floor_threshold)) ||
@@ -384,28 +466,81 @@ module cpr_eq_grad #(
     end
   end
 
-  // Stage 6, both sides of the degeneracy test
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      for (int lag = 0; lag < Lags; lag++) begin
-        corr_norm_q[lag] <= compare_t'(corr_square_q[lag]) << NormShift;
+  // Stage 6, square sums in halves and the products of the limit
+  always_comb begin
+    for (int lag = 0; lag < Lags; lag++) begin
+      square_terms_t terms;
+      terms = square_terms(corr_parts_q[lag]);
+      corr_low[lag] = '0;
+      corr_high[lag] = '0;
+      for (int term = 0; term < SquareTerms; term++) begin
+        corr_low[lag] += square_low_t'(terms[term][SquareSplit-1:0]);
+        corr_high[lag] += square_high_t'(terms[term] >> SquareSplit);
       end
-      power_limit_q <= compare_t'(power_product_q) * compare_t'(window_result_q.settings.rho);
     end
   end
 
-  // Stage 7, decisions
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      corr_low_q  <= corr_low;
+      corr_high_q <= corr_high;
+      for (int x_half = 0; x_half < 2; x_half++) begin
+        for (int y_half = 0; y_half < 2; y_half++) begin
+          limit_parts_q[x_half][y_half] <= limit_part_t'(rho_power_q[x_half]) *
+              limit_part_t'(power_half(power_y_mean_q, y_half));
+        end
+      end
+    end
+  end
+
+  // Stage 7, squares with the carry of their low half, and the limit in halves
+  always_comb begin
+    limit_low  = '0;
+    limit_high = '0;
+    for (int x_half = 0; x_half < 2; x_half++) begin
+      for (int y_half = 0; y_half < 2; y_half++) begin
+        compare_t term;
+        term = compare_t'(limit_parts_q[x_half][y_half]) << (PowerSplit * (x_half + y_half));
+        limit_low += limit_low_t'(term[LimitSplit-1:0]);
+        limit_high += limit_high_t'(term >> LimitSplit);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      for (int lag = 0; lag < Lags; lag++) begin
+        corr_square_q[lag] <= {
+          corr_high_q[lag] + square_high_t'(corr_low_q[lag] >> SquareSplit),
+          corr_low_q[lag][SquareSplit-1:0]
+        };
+      end
+      limit_low_q  <= limit_low;
+      limit_high_q <= limit_high;
+    end
+  end
+
+  // Stage 8, decisions
+  logic [LimitCarryWidth-1:0] limit_carry;
+  compare_t norm;
+  limit_diff_t norm_excess;
+  logic over_limit;
   logic degenerate;
   logic frozen;
   logic reload;
   logic reinit;
 
   always_comb begin
-    degenerate = 1'b0;
+    // The limit is (high + carry) 2^LimitSplit + low, with the carry of the low half below 4
+    limit_carry = LimitCarryWidth'(limit_low_q >> LimitSplit);
+    over_limit  = 1'b0;
     for (int lag = 0; lag < Lags; lag++) begin
-      degenerate |= corr_norm_q[lag] > power_limit_q;
+      norm = compare_t'(corr_square_q[lag]) << NormShift;
+      norm_excess = limit_diff_t'(norm >> LimitSplit) - limit_diff_t'(limit_high_q);
+      over_limit |= (norm_excess > limit_diff_t'(limit_carry)) ||
+          (norm_excess == limit_diff_t'(limit_carry) && norm[LimitSplit-1:0] > limit_low_q[LimitSplit-1:0]);
     end
-    degenerate &= !window_result_q.dd && window_result_q.settings.rho != '0 && !reinit_last_q;
+    degenerate = over_limit && !window_result_q.dd && window_result_q.settings.rho != '0 && !reinit_last_q;
     frozen = window_result_q.settings.freeze;
     reload = !frozen && !los_q && low_q;
     reinit = !frozen && !los_q && !low_q && degenerate;
@@ -415,12 +550,14 @@ module cpr_eq_grad #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scaled_q        <= 1'b0;
+      split_q         <= 1'b0;
       squared_q       <= 1'b0;
       weighed_q       <= 1'b0;
       window_result_q <= '0;
     end else if (advance_i) begin
       scaled_q  <= window_done_q;
-      squared_q <= scaled_q;
+      split_q   <= scaled_q;
+      squared_q <= split_q;
       weighed_q <= squared_q;
       if (window_done_q) begin
         window_result_q <= window_q;
@@ -512,6 +649,31 @@ module cpr_eq_grad #(
                    (power_sum_q[PowerX] >> window_q.window_log) < (1 << MeanWidth) &&
                    (power_sum_q[PowerY] >> window_q.window_log) < (1 << MeanWidth) &&
                    (power_sum_q[PowerInput] >> window_q.window_log) < (1 << InputMeanWidth));
+
+  // The squares and the limit taken in parts agree with the whole products
+  compare_t limit_whole;
+  logic over_limit_whole;
+
+  always_comb begin
+    limit_whole = compare_t'(power_x_mean_q) * compare_t'(power_y_mean_q) *
+        compare_t'(window_result_q.settings.rho);
+    over_limit_whole = 1'b0;
+    for (int lag = 0; lag < Lags; lag++) begin
+      over_limit_whole |= (compare_t'(corr_square_q[lag]) << NormShift) > limit_whole;
+    end
+  end
+
+  for (genvar lag = 0; lag < Lags; lag++) begin : g_square_checks
+    a_square_parts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     weighed_q |-> corr_square_q[lag] ==
+                     square_t'(corr_mean_q[lag].re * corr_mean_q[lag].re) +
+                     square_t'(corr_mean_q[lag].im * corr_mean_q[lag].im));
+  end
+
+  a_limit_parts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   weighed_q |-> over_limit == over_limit_whole && rho_q == window_result_q.settings.rho);
   a_dtheta_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    advance_i && window_done_q |->

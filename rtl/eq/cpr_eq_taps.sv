@@ -1,10 +1,11 @@
 // Tap bank
 //
 // The 4N tap accumulators, the update of each adapting window and the tap register that the FIR reads. A
-// window's update is formed in five cycles after its result arrives: leakage, step, saturation, then the Y
-// row rebuilt or turned. It waits as the one pending set until the window's report beat loads it. The FIR's
-// tap register takes the rounded accumulators at every accepted beat, so a change made during a stall only
-// reaches the beats that come after it.
+// window's result is copied once per tap as it arrives, and the update then takes eight more cycles:
+// leakage, step sum, rounded step, subtract and saturation, the turn products in two halves, their sum, the
+// rounded turn, and the Y row rebuilt or turned. It waits as the one pending set until the window's report
+// beat loads it. The FIR's tap register takes the rounded accumulators at every accepted beat, so a change
+// made during a stall only reaches the beats that come after it.
 module cpr_eq_taps #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT
 ) (
@@ -44,11 +45,24 @@ module cpr_eq_taps #(
   localparam int unsigned ShiftWidth = 5;
   localparam int unsigned LeakWidth = 33;  // H + 2^30
   localparam int unsigned StepWidth = GradWidth + 2;  // g + leak + 2^30
-  localparam int unsigned TurnWidth = AngleWidth + AccWidth + 1;  // D H + 2^29
+  localparam int unsigned TurnWidth = AngleWidth + AccWidth;  // D H
+  localparam int unsigned TurnSplit = AccWidth / 2;
+  localparam int unsigned TurnPartWidth = AngleWidth + AccWidth - TurnSplit + 1;
+  localparam int unsigned RowWidth = AccWidth + 2;  // H and the rounded turn, which stays under 2^23
   localparam int unsigned WideWidth = StepWidth + 1;
   localparam int unsigned TurnShiftBase = 15;
   localparam int unsigned TapRoundShift = AccWidth - TapWidth;
-  localparam int unsigned FormStages = 4;
+  localparam int unsigned FormStages = 8;
+
+  // Forming stages, by the bit of form_stage_q that moves them
+  localparam int unsigned StageLeak = 0;
+  localparam int unsigned StageSum = 1;
+  localparam int unsigned StageShift = 2;
+  localparam int unsigned StageStepped = 3;
+  localparam int unsigned StageProduct = 4;
+  localparam int unsigned StageTurnSum = 5;
+  localparam int unsigned StageTurnShift = 6;
+  localparam int unsigned StageRow = 7;
 
   typedef cplx_acc_t [TapCount-1:0] bank_t;
   typedef cplx_tap_t [TapCount-1:0] tap_bank_t;
@@ -64,19 +78,39 @@ module cpr_eq_taps #(
     turn_t re;
     turn_t im;
   } cplx_turn_t;
+  typedef logic signed [TurnPartWidth-1:0] turn_part_t;
+  typedef struct packed {
+    turn_part_t low;
+    turn_part_t high;
+  } turn_parts_t;
+  typedef struct packed {
+    turn_parts_t re;
+    turn_parts_t im;
+  } cplx_turn_parts_t;
+  typedef logic signed [RowWidth-1:0] row_wide_t;
+  typedef struct packed {
+    row_wide_t re;
+    row_wide_t im;
+  } cplx_row_wide_t;
   typedef logic signed [WideWidth-1:0] wide_t;
   typedef logic signed [TapWidth:0] tap_wide_t;
 
-  // What the forming stages keep of a window's result
+  // Settings of the step, one copy per tap
   typedef struct packed {
-    logic los;
-    logic reload;
-    logic reinit;
-    logic xy_align;
+    logic   hold;
+    logic   reload;
+    logic   leak_on;
+    shift_t lambda;
     shift_t mu;
+  } step_control_t;
+
+  // Settings of the Y row, one copy per tap of the row
+  typedef struct packed {
+    logic   rebuild;
+    logic   turn;
     shift_t turn_shift;
-    logic signed [AngleWidth-1:0] dtheta;
-  } form_t;
+    angle_t dtheta;
+  } row_control_t;
 
   function automatic bank_t centre_spike();
     bank_t bank;
@@ -99,10 +133,43 @@ module cpr_eq_taps #(
     return acc_t'(value);
   endfunction
 
-  function automatic acc_t leak_of(acc_t value, shift_t shift);
+  function automatic acc_t saturate_row(row_wide_t value);
+    if (value > row_wide_t'(AccMax)) return AccMax;
+    if (value < row_wide_t'(AccMin)) return AccMin;
+    return acc_t'(value);
+  endfunction
+
+  // Rounded shift, (value + 2^(shift-1)) >>> shift, as the floor plus the bit below the shift
+  function automatic step_t step_of(step_t value, shift_t shift);
+    if (shift == '0) return value;
+    return (value >>> shift) + step_t'(value[shift-1]);
+  endfunction
+
+  // The turn's shift is at least 16, so it never needs the unshifted case
+  function automatic row_wide_t turned_of(turn_t value, shift_t shift);
+    return row_wide_t'(value >>> shift) + row_wide_t'(value[shift-1]);
+  endfunction
+
+  // A part of D H, with H split into a signed high half and an unsigned low half
+  function automatic turn_parts_t turn_parts_of(angle_t dtheta, acc_t value);
+    turn_parts_t parts;
+    logic signed [TurnSplit:0] low;
+    logic signed [AccWidth-TurnSplit-1:0] high;
+    low = {1'b0, value[TurnSplit-1:0]};
+    high = value[AccWidth-1:TurnSplit];
+    parts.low = dtheta * low;
+    parts.high = dtheta * high;
+    return parts;
+  endfunction
+
+  function automatic turn_t turn_of(turn_parts_t parts);
+    return turn_t'(parts.low) + (turn_t'(parts.high) <<< TurnSplit);
+  endfunction
+
+  function automatic acc_t leak_of(acc_t value, logic leak_on, shift_t shift, leak_wide_t half);
     leak_wide_t wide;
-    if (shift == '0) return '0;
-    wide = leak_wide_t'(value) + (leak_wide_t'(1) <<< (shift - 1));
+    if (!leak_on) return '0;
+    wide = leak_wide_t'(value) + half;
     return acc_t'(wide >>> shift);
   endfunction
 
@@ -136,11 +203,24 @@ module cpr_eq_taps #(
   report_t report_q;
 
   logic [FormStages-1:0] form_stage_q;
-  form_t form_q;
+  shift_t step_shift;
+  shift_t turn_shift;
+  step_control_t step_control_d;
+  row_control_t row_control_d;
+  leak_wide_t leak_half_d;
+  // Synthesis would merge equal registers, so keep marks each copy as its own.
+  (* keep *) step_control_t [TapCount-1:0] step_control_q;
+  (* keep *) row_control_t [RowTaps-1:0] row_control_q;
+  (* keep *) logic [TapCount-1:0] stepped_strobe_q;
+  (* keep *) logic [RowTaps-1:0] row_strobe_q;
+  leak_wide_t leak_half_q;
   bank_t leak_q;
   cplx_step_t [TapCount-1:0] step_sum_q;
+  cplx_step_t [TapCount-1:0] step_q;
   bank_t pending_set_q;
+  cplx_turn_parts_t [RowTaps-1:0] turn_parts_q;
   cplx_turn_t [RowTaps-1:0] turn_q;
+  cplx_row_wide_t [RowTaps-1:0] turned_q;
 
   // Accumulators, with the pending set, a tap reset or a write of this cycle
   assign load_report = accept_report_i && pending_q;
@@ -212,105 +292,151 @@ module cpr_eq_taps #(
   assign auto_restart_o = tap_reset_i ||
       (report_valid_o && (report_q.los || report_q.reload || report_q.reinit));
 
-  // Forming stages: leak, step sum, stepped taps, turn products, Y row
+  // Settings of the window, decoded and copied per tap
+  always_comb begin
+    step_shift = result_i.window.dd ? result_i.window.settings.mu_dd : result_i.window.settings.mu_cma;
+    turn_shift = shift_t'(TurnShiftBase) + ((result_i.window.settings.xy_shift == '0) ? shift_t'(1) :
+        shift_t'(result_i.window.settings.xy_shift));
+
+    step_control_d.hold = result_i.los;
+    step_control_d.reload = result_i.reload;
+    step_control_d.leak_on = result_i.window.settings.lambda != '0;
+    step_control_d.lambda = result_i.window.settings.lambda;
+    step_control_d.mu = step_shift;
+
+    row_control_d.rebuild = !result_i.los && !result_i.reload && result_i.reinit;
+    row_control_d.turn = !result_i.los && !result_i.reload && !result_i.reinit &&
+        result_i.window.settings.xy_align;
+    row_control_d.turn_shift = turn_shift;
+    row_control_d.dtheta = result_i.dtheta;
+
+    leak_half_d = step_control_d.leak_on ?
+        (leak_wide_t'(1) <<< (result_i.window.settings.lambda - 1)) : leak_wide_t'(0);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      form_stage_q <= '0;
-      form_q <= '0;
+      form_stage_q     <= '0;
+      stepped_strobe_q <= '0;
+      row_strobe_q     <= '0;
+      step_control_q   <= '0;
+      row_control_q    <= '0;
+      leak_half_q      <= '0;
     end else begin
       form_stage_q <= {
         form_stage_q[FormStages-2:0], result_valid_i && !result_i.window.settings.freeze
       };
+      stepped_strobe_q <= {TapCount{form_stage_q[StageStepped-1]}};
+      row_strobe_q <= {RowTaps{form_stage_q[StageRow-1]}};
       if (result_valid_i) begin
-        form_q.los <= result_i.los;
-        form_q.reload <= result_i.reload;
-        form_q.reinit <= result_i.reinit;
-        form_q.xy_align <= result_i.window.settings.xy_align;
-        form_q.mu <= result_i.window.dd ? result_i.window.settings.mu_dd :
-            result_i.window.settings.mu_cma;
-        form_q.turn_shift <= shift_t'(TurnShiftBase) +
-            ((result_i.window.settings.xy_shift == '0) ? shift_t'(1) :
-             shift_t'(result_i.window.settings.xy_shift));
-        form_q.dtheta <= result_i.dtheta;
+        for (int index = 0; index < int'(TapCount); index++) begin
+          step_control_q[index] <= step_control_d;
+        end
+        for (int index = 0; index < int'(RowTaps); index++) begin
+          row_control_q[index] <= row_control_d;
+        end
+        leak_half_q <= leak_half_d;
       end
     end
   end
 
+  // Leakage
   always_ff @(posedge clk_i) begin
-    if (result_valid_i) begin
+    if (form_stage_q[StageLeak]) begin
       for (int index = 0; index < int'(TapCount); index++) begin
-        leak_q[index].re <= leak_of(h_q[index].re, result_i.window.settings.lambda);
-        leak_q[index].im <= leak_of(h_q[index].im, result_i.window.settings.lambda);
+        leak_q[index].re <= leak_of(
+            h_q[index].re, step_control_q[index].leak_on, step_control_q[index].lambda, leak_half_q
+        );
+        leak_q[index].im <= leak_of(
+            h_q[index].im, step_control_q[index].leak_on, step_control_q[index].lambda, leak_half_q
+        );
       end
     end
   end
 
+  // Step sum, then the rounded step
   always_ff @(posedge clk_i) begin
-    if (form_stage_q[0]) begin
+    if (form_stage_q[StageSum]) begin
       for (int index = 0; index < int'(TapCount); index++) begin
-        step_sum_q[index].re <= step_t'(grad_i[index/Taps][index%Taps].re) + step_t'(leak_q[index].re) +
-            ((form_q.mu == '0) ? step_t'(0) : (step_t'(1) <<< (form_q.mu - 1)));
-        step_sum_q[index].im <= step_t'(grad_i[index/Taps][index%Taps].im) + step_t'(leak_q[index].im) +
-            ((form_q.mu == '0) ? step_t'(0) : (step_t'(1) <<< (form_q.mu - 1)));
+        step_sum_q[index].re <= step_t'(grad_i[index/Taps][index%Taps].re) + step_t'(leak_q[index].re);
+        step_sum_q[index].im <= step_t'(grad_i[index/Taps][index%Taps].im) + step_t'(leak_q[index].im);
+      end
+    end
+    if (form_stage_q[StageShift]) begin
+      for (int index = 0; index < int'(TapCount); index++) begin
+        step_q[index].re <= step_of(step_sum_q[index].re, step_control_q[index].mu);
+        step_q[index].im <= step_of(step_sum_q[index].im, step_control_q[index].mu);
       end
     end
   end
 
+  // Stepped taps, then the Y row rebuilt or turned
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_set_q <= Spike;
-    end else if (form_stage_q[1]) begin
-      if (form_q.los) begin
-        pending_set_q <= h_q;
-      end else if (form_q.reload) begin
-        pending_set_q <= Spike;
-      end else begin
-        for (int index = 0; index < int'(TapCount); index++) begin
-          pending_set_q[index].re <= saturate(
-              wide_t'(h_q[index].re) - wide_t'(step_t'(step_sum_q[index].re >>> form_q.mu))
-          );
-          pending_set_q[index].im <= saturate(
-              wide_t'(h_q[index].im) - wide_t'(step_t'(step_sum_q[index].im >>> form_q.mu))
-          );
+    end else begin
+      for (int index = 0; index < int'(TapCount); index++) begin
+        if (stepped_strobe_q[index]) begin
+          if (step_control_q[index].hold) begin
+            pending_set_q[index] <= h_q[index];
+          end else if (step_control_q[index].reload) begin
+            pending_set_q[index] <= Spike[index];
+          end else begin
+            pending_set_q[index].re <= saturate(wide_t'(h_q[index].re) - wide_t'(step_q[index].re));
+            pending_set_q[index].im <= saturate(wide_t'(h_q[index].im) - wide_t'(step_q[index].im));
+          end
         end
       end
-    end else if (form_stage_q[3] && !form_q.los && !form_q.reload) begin
       for (int tap = 0; tap < int'(Taps); tap++) begin
-        if (form_q.reinit) begin
-          // Unitary constraint from the stepped X row
+        // Unitary constraint from the stepped X row
+        if (row_strobe_q[Taps+tap] && row_control_q[Taps+tap].rebuild) begin
           pending_set_q[FilterYY*Taps+tap].re <= pending_set_q[FilterXX*Taps+Taps-1-tap].re;
-          pending_set_q[FilterYY*Taps+tap].im <= saturate(
-              -wide_t'(pending_set_q[FilterXX*Taps+Taps-1-tap].im)
+          pending_set_q[FilterYY*Taps+tap].im <= saturate_row(
+              -row_wide_t'(pending_set_q[FilterXX*Taps+Taps-1-tap].im)
           );
-          pending_set_q[FilterYX*Taps+tap].re <= saturate(
-              -wide_t'(pending_set_q[FilterXY*Taps+Taps-1-tap].re)
+        end
+        if (row_strobe_q[tap] && row_control_q[tap].rebuild) begin
+          pending_set_q[FilterYX*Taps+tap].re <= saturate_row(
+              -row_wide_t'(pending_set_q[FilterXY*Taps+Taps-1-tap].re)
           );
           pending_set_q[FilterYX*Taps+tap].im <= pending_set_q[FilterXY*Taps+Taps-1-tap].im;
         end
       end
-      if (!form_q.reinit && form_q.xy_align) begin
-        for (int index = 0; index < int'(RowTaps); index++) begin
-          pending_set_q[RowTaps+index].re <= saturate(
-              wide_t'(pending_set_q[RowTaps+index].re) -
-                                                      wide_t'(turn_q[index].re >>> form_q.turn_shift)
+      for (int index = 0; index < int'(RowTaps); index++) begin
+        if (row_strobe_q[index] && row_control_q[index].turn) begin
+          pending_set_q[RowTaps+index].re <= saturate_row(
+              row_wide_t'(pending_set_q[RowTaps+index].re) - turned_q[index].re
           );
-          pending_set_q[RowTaps+index].im <= saturate(
-              wide_t'(pending_set_q[RowTaps+index].im) +
-                                                      wide_t'(turn_q[index].im >>> form_q.turn_shift)
+          pending_set_q[RowTaps+index].im <= saturate_row(
+              row_wide_t'(pending_set_q[RowTaps+index].im) + turned_q[index].im
           );
         end
       end
     end
   end
 
-  // Turn products of the Y row, with the rounding half
+  // Turn products of the Y row in two halves, their sum, then the rounded turn
   always_ff @(posedge clk_i) begin
-    if (form_stage_q[2]) begin
+    if (form_stage_q[StageProduct]) begin
       for (int index = 0; index < int'(RowTaps); index++) begin
-        turn_q[index].re <= form_q.dtheta * pending_set_q[RowTaps+index].im +
-            (turn_t'(1) <<< (form_q.turn_shift - 1));
-        turn_q[index].im <= form_q.dtheta * pending_set_q[RowTaps+index].re +
-            (turn_t'(1) <<< (form_q.turn_shift - 1));
+        turn_parts_q[index].re <= turn_parts_of(
+            row_control_q[index].dtheta, pending_set_q[RowTaps+index].im
+        );
+        turn_parts_q[index].im <= turn_parts_of(
+            row_control_q[index].dtheta, pending_set_q[RowTaps+index].re
+        );
+      end
+    end
+    if (form_stage_q[StageTurnSum]) begin
+      for (int index = 0; index < int'(RowTaps); index++) begin
+        turn_q[index].re <= turn_of(turn_parts_q[index].re);
+        turn_q[index].im <= turn_of(turn_parts_q[index].im);
+      end
+    end
+    if (form_stage_q[StageTurnShift]) begin
+      for (int index = 0; index < int'(RowTaps); index++) begin
+        turned_q[index].re <= turned_of(turn_q[index].re, row_control_q[index].turn_shift);
+        turned_q[index].im <= turned_of(turn_q[index].im, row_control_q[index].turn_shift);
       end
     end
   end
@@ -363,36 +489,54 @@ module cpr_eq_taps #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tap_write_re_i || tap_write_im_i |-> !pending_q && int'(tap_index_i) < TapCount);
 
+  // Every copy of the settings agrees with the first
+  for (genvar index = 1; index < TapCount; index++) begin : g_step_copies
+    a_step_copies_agree :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) step_control_q[index] == step_control_q[0]);
+  end
+
+  for (genvar index = 1; index < RowTaps; index++) begin : g_row_copies
+    a_row_copies_agree :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) row_control_q[index] == row_control_q[0]);
+  end
+
+  a_stepped_strobes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stepped_strobe_q == {TapCount{form_stage_q[StageStepped]}});
+  a_row_strobes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   row_strobe_q == {RowTaps{form_stage_q[StageRow]}});
+
+  // The turn product taken in halves agrees with the whole one
+  for (genvar index = 0; index < RowTaps; index++) begin : g_turn_parts
+    a_turn_parts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     form_stage_q[StageTurnShift] |->
+                     turn_q[index].re == row_control_q[index].dtheta * pending_set_q[RowTaps+index].im &&
+                     turn_q[index].im == row_control_q[index].dtheta * pending_set_q[RowTaps+index].re);
+  end
+
   // The step and the turn move each part towards their sign and saturate instead of wrapping
   for (genvar index = 0; index < TapCount; index++) begin : g_saturate
-    step_t step_re;
-    step_t step_im;
-    assign step_re = step_sum_q[index].re >>> form_q.mu;
-    assign step_im = step_sum_q[index].im >>> form_q.mu;
-
     a_step_saturates :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     form_stage_q[1] && !form_q.los && !form_q.reload |=>
-                     (step_re >= 0 ? pending_set_q[index].re <= h_q[index].re :
-                                     pending_set_q[index].re >= h_q[index].re) &&
-                     (step_im >= 0 ? pending_set_q[index].im <= h_q[index].im :
-                                     pending_set_q[index].im >= h_q[index].im));
+                     form_stage_q[StageStepped] && !step_control_q[index].hold &&
+                     !step_control_q[index].reload |=>
+                     (step_q[index].re >= 0 ? pending_set_q[index].re <= h_q[index].re :
+                                              pending_set_q[index].re >= h_q[index].re) &&
+                     (step_q[index].im >= 0 ? pending_set_q[index].im <= h_q[index].im :
+                                              pending_set_q[index].im >= h_q[index].im));
   end
 
   for (genvar index = 0; index < RowTaps; index++) begin : g_turn_saturate
-    turn_t turn_re;
-    turn_t turn_im;
-    assign turn_re = turn_q[index].re >>> form_q.turn_shift;
-    assign turn_im = turn_q[index].im >>> form_q.turn_shift;
-
     a_turn_saturates :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     form_stage_q[3] && !form_q.los && !form_q.reload && !form_q.reinit && form_q.xy_align
-                     |=> (turn_re >= 0 ? pending_set_q[RowTaps+index].re <= $past(
+                     form_stage_q[StageRow] && row_control_q[index].turn
+                     |=> (turned_q[index].re >= 0 ? pending_set_q[RowTaps+index].re <= $past(
         pending_set_q[RowTaps+index].re
     ) : pending_set_q[RowTaps+index].re >= $past(
         pending_set_q[RowTaps+index].re
-    )) && (turn_im >= 0 ? pending_set_q[RowTaps+index].im >= $past(
+    )) && (turned_q[index].im >= 0 ? pending_set_q[RowTaps+index].im >= $past(
         pending_set_q[RowTaps+index].im
     ) : pending_set_q[RowTaps+index].im <= $past(
         pending_set_q[RowTaps+index].im
