@@ -416,9 +416,10 @@ COVERAGE_BUILD_TIMEOUT ?= 1200
 .PHONY: coverage coverage-steps
 
 coverage:
-	@rm -rf $(RESULTS_DIR)/coverage $(COVERAGE_DIR)
+	@rm -rf $(RESULTS_DIR)/coverage $(COVERAGE_DIR) $(RESULTS_DIR)/eq_coverage $(EQ_COVERAGE_DIR)
 	-@$(MAKE) --no-print-directory coverage-steps
-	@$(SUMMARY) coverage
+	-@$(MAKE) --no-print-directory eq-coverage-steps
+	@$(SUMMARY) coverage eq_coverage
 
 coverage-steps:
 	@[ -s $(BUILD)/top/list.txt ] || $(MAKE) --no-print-directory cases
