@@ -36,23 +36,23 @@ same advancing cycles, so what it computes depends on beats and not on cycles.
 Units
 -----
 
-=================== ================= ============================================================ =========
-Unit                Instance          Job                                                          Latency
-=================== ================= ============================================================ =========
-Ingress             ``cpr_eq_ingress`` handshake, N - 2 samples of history, beat count, window       1
-                                      tags, the window's settings and AUTO's count
-Butterfly FIR       ``cpr_eq_fir``    4N complex products per output in the three-multiply form,   4
-                                      a carry-save tree per input polarization and sum, merged in
-                                      the next stage
-Output              ``cpr_eq_output`` rounding, saturation, two-entry buffer, stall request         2
-Tracker and error   ``cpr_eq_error``  frequency, phase accumulator, beat phase, slicer, CMA or DD   32
-                                      error, quantization
-Correlator          ``cpr_eq_grad``   delay-matched input windows, gradient, window sums and the   8
-                                      window's decisions
-Tap bank            ``cpr_eq_taps``   accumulators, update, leakage, saturation, reload, Y-row     8
-                                      reinitialization and X-Y alignment, pending span, tap access
-Registers           ``cpr_eq_regs``   APB4 slave, settings, tap port, monitors, status             \-
-=================== ================= ============================================================ =========
+=================== =================== ============================================================ =========
+Unit                Instance            Job                                                          Latency
+=================== =================== ============================================================ =========
+Ingress             ``cpr_eq_ingress``  handshake, N - 2 samples of history, beat count, window      1
+                                        tags, the window's settings and AUTO's count
+Butterfly FIR       ``cpr_eq_fir``      4N complex products per output in the three-multiply form,   4
+                                        a carry-save tree per input polarization and sum, merged in
+                                        the next stage
+Output              ``cpr_eq_output``   rounding, saturation, two-entry buffer, stall request        2
+Tracker and error   ``cpr_eq_error``    frequency, phase accumulator, beat phase, slicer, CMA or DD  32
+                                        error, quantization
+Correlator          ``cpr_eq_grad``     delay-matched input windows, gradient, window sums and the   8
+                                        window's decisions
+Tap bank            ``cpr_eq_taps``     accumulators, update, leakage, saturation, reload, Y-row     8
+                                        reinitialization and X-Y alignment, pending span, tap access
+Registers           ``cpr_eq_regs``     APB4 slave, settings, tap port, monitors, status             \-
+=================== =================== ============================================================ =========
 
 The tracker, correlator and tap bank budgets add up with the ingress and the FIR to 53 advancing cycles,
 within K = 56, so an update is always formed before its report beat arrives.
@@ -126,14 +126,14 @@ A fourth-power sum over the beat is sat(sum, 20). For QPSK at the nominal level 
 about 990 in magnitude.
 
 In 16QAM only symbols of the inner and outer rings take part. A symbol p is on the inner ring when
-|p|^2 < 16 ``RING.INNER`` and on the outer ring when |p|^2 >= 16 ``RING.OUTER``. In QPSK every symbol takes
+``|p|^2`` < 16 ``RING.INNER`` and on the outer ring when ``|p|^2`` >= 16 ``RING.OUTER``. In QPSK every symbol takes
 part.
 
 Frequency
 ~~~~~~~~~
 
 For pair i of polarization P (subset symbols 2i and 2i + 1) the differential is d = p(2i + 1) conj p(2i),
-reduced to u = sat(rnd(d, 8), 10). Note that u saturates its parts once |p| passes about 90 output LSB, so the
+reduced to u = sat(rnd(d, 8), 10). Note that u saturates its parts once ``|p|`` passes about 90 output LSB, so the
 tracker is specified for outputs of up to 64 LSB per axis, which covers the nominal 45 with room for noise.
 R2 and the DD levels are chosen within that range. The pair takes part when both its symbols do. The beat's frequency sum is
 E = sat(sum of pow4(u) over the pairs that take part, both polarizations, 20). A smoother of 30-bit parts
@@ -143,7 +143,7 @@ follows it across beats with the shift a = ``TRACK.SMOOTH``:
 
    F = F + (((E << 8) - F) >>> a)
 
-ω is a 16-bit signed value in 2^-18 turn a symbol. When |Fr| + |Fi| >= ``TRACK_THRESHOLD`` for
+ω is a 16-bit signed value in 2^-18 turn a symbol. When ``|Fr|`` + ``|Fi|`` >= ``TRACK_THRESHOLD`` for
 (Fr, Fi) = F >>> 8, ω is the CORDIC angle of (Fr, Fi) (see "CORDIC"), and otherwise it keeps its value. F is
 updated by the beat before ω is taken, so ω of beat m already includes beat m. F and ω are 0 after reset.
 
@@ -161,7 +161,7 @@ A phase φ rotates through the engine's sine and cosine table at index i = rnd(�
    rot(v, φ) = ( rnd(v.re c + v.im s, 11),  rnd(v.im c - v.re s, 11) )
 
 For each subset symbol r = rot(p, φ0(n)), and for each polarization the beat phase sum is
-S = sat(sum of pow4(sat(r, 10)) over the symbols that take part, 20). When |Sr| + |Si| >= ``TRACK_THRESHOLD``,
+S = sat(sum of pow4(sat(r, 10)) over the symbols that take part, 20). When ``|Sr|`` + ``|Si|`` >= ``TRACK_THRESHOLD``,
 θ = the CORDIC angle of (-Sr, -Si), and otherwise θ keeps its value (0 after reset). The minus sign is
 there because a correctly derotated QPSK symbol, and a 16QAM symbol of the inner or outer ring, has a negative
 real fourth power. θ is in 2^-18 turn, within plus or minus an eighth of a turn. The carrier phase of lane n
@@ -218,12 +218,12 @@ The window also sums
 ========== ====================================================================================
 Sum        Terms, over every beat of the window and every subset lane n
 ========== ====================================================================================
-W_E        |e_X|^2 + |e_Y|^2
-P_in       |x(2Lm + 2n + 1)|^2 + |y(2Lm + 2n + 1)|^2, the newest input sample of the lane
-P_X, P_Y   |o_X|^2 and |o_Y|^2 of the output symbols
-C_0        o_X(n) conj o_Y(n)
-C_+        o_X(6i + 1) conj o_Y(6i), once per pair
-C_-        o_X(6i) conj o_Y(6i + 1), once per pair
+W_E        ``|e_X|^2`` + ``|e_Y|^2``
+P_in       ``|x(2Lm + 2n + 1)|^2`` + ``|y(2Lm + 2n + 1)|^2``, the newest input sample of the lane
+P_X, P_Y   ``|o_X|^2`` and ``|o_Y|^2`` of the output symbols
+``C_0``    o_X(n) conj o_Y(n)
+``C_+``    o_X(6i + 1) conj o_Y(6i), once per pair
+``C_-``    o_X(6i) conj o_Y(6i + 1), once per pair
 Δ          δ, once per beat
 ========== ====================================================================================
 

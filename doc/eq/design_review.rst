@@ -87,8 +87,8 @@ Review of the detailed design
        ingress unit testbench.
    * - R2
      - The degeneracy test at lags + and - never fired at the default RHO = 128, because those sums have one
-       term a pair while the powers have two. A perfect lag-1 degeneracy at nominal QPSK gives
-       256 |c|^2 = 2.7e11 against RHO P_X P_Y = RHO 4.2e9.
+       term a pair while the powers have two. In a perfect lag-1 degeneracy at nominal QPSK,
+       256 times the squared lag sum is 2.7e11 against RHO P_X P_Y = RHO 4.2e9.
      - high
      - The lag sums are doubled before the test.
      - The correlator unit testbench, with a Y row shifted by one symbol.
@@ -114,7 +114,7 @@ Review of the detailed design
      - The model's acquisition test (``test_targets_model``).
    * - R6
      - The X-Y turn at XY_SHIFT = 0 and G = 64 is unstable. The turn lands 56 beats into the next window, and
-       the loop's poles reach |z| = 1.056.
+       the magnitude of the loop's poles reaches 1.056.
      - low
      - XY_SHIFT = 0 acts as 1, which puts the poles at 0.75.
      - The tap bank unit testbench.

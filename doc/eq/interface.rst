@@ -192,85 +192,85 @@ as zero and ignore writes.
 Register map
 ~~~~~~~~~~~~
 
-=========== ================== ====== ====================================================================
-Offset      Name               Access Description
-=========== ================== ====== ====================================================================
-0x000       ``ID``             RO     block and revision, 0x4551_5510
-0x004       ``CTRL``           RW     mode, modulation, freeze, X-Y alignment
-0x008       ``COMMAND``        WO     tap reset and counter clear, reads as zero
-0x00C       ``R2``             RW     CMA radii
-0x010       ``DD_LEVEL``       RW     DD decision levels
-0x014       ``STEP``           RW     step sizes, leakage, X-Y step
-0x018       ``WINDOW``         RW     window length and AUTO's CMA windows
-0x01C       ``TRACK``          RW     frequency smoother and CMA error shift
-0x020       ``TRACK_THRESHOLD`` RW    tracker hold threshold
-0x024       ``RING``           RW     16QAM ring thresholds of the tracker
-0x028       ``LOS``            RW     loss-of-signal threshold
-0x02C       ``FLOOR``          RW     output power floor
-0x030       ``RHO``            RW     degeneracy threshold
-0x040       ``TAP_INDEX``      RW     tap selected for ``TAP_RE`` and ``TAP_IM``
-0x044       ``TAP_RE``         RW     real part of the selected tap accumulator
-0x048       ``TAP_IM``         RW     imaginary part of the selected tap accumulator
-0x050       ``STATUS``         RO     state
-0x054       ``BEAT_COUNT``     RO     accepted beats since reset, modulo 2^32
-0x058       ``ERROR_POWER``    RO     error power of the last reported window
-0x05C       ``DEGEN_COUNT``    RO     Y-row reinitializations
-0x060       ``LOS_COUNT``      RO     loss-of-signal windows
-0x064       ``RELOAD_COUNT``   RO     centre-spike reloads
-0x068       ``OMEGA``          RO     frequency estimate of the last reported window
-0x06C       ``WINDOW_COUNT``   RO     reported windows
-=========== ================== ====== ====================================================================
+=========== ==================== ====== ====================================================================
+Offset      Name                 Access Description
+=========== ==================== ====== ====================================================================
+0x000       ``ID``               RO     block and revision, 0x4551_5510
+0x004       ``CTRL``             RW     mode, modulation, freeze, X-Y alignment
+0x008       ``COMMAND``          WO     tap reset and counter clear, reads as zero
+0x00C       ``R2``               RW     CMA radii
+0x010       ``DD_LEVEL``         RW     DD decision levels
+0x014       ``STEP``             RW     step sizes, leakage, X-Y step
+0x018       ``WINDOW``           RW     window length and AUTO's CMA windows
+0x01C       ``TRACK``            RW     frequency smoother and CMA error shift
+0x020       ``TRACK_THRESHOLD``  RW     tracker hold threshold
+0x024       ``RING``             RW     16QAM ring thresholds of the tracker
+0x028       ``LOS``              RW     loss-of-signal threshold
+0x02C       ``FLOOR``            RW     output power floor
+0x030       ``RHO``              RW     degeneracy threshold
+0x040       ``TAP_INDEX``        RW     tap selected for ``TAP_RE`` and ``TAP_IM``
+0x044       ``TAP_RE``           RW     real part of the selected tap accumulator
+0x048       ``TAP_IM``           RW     imaginary part of the selected tap accumulator
+0x050       ``STATUS``           RO     state
+0x054       ``BEAT_COUNT``       RO     accepted beats since reset, modulo 2^32
+0x058       ``ERROR_POWER``      RO     error power of the last reported window
+0x05C       ``DEGEN_COUNT``      RO     Y-row reinitializations
+0x060       ``LOS_COUNT``        RO     loss-of-signal windows
+0x064       ``RELOAD_COUNT``     RO     centre-spike reloads
+0x068       ``OMEGA``            RO     frequency estimate of the last reported window
+0x06C       ``WINDOW_COUNT``     RO     reported windows
+=========== ==================== ====== ====================================================================
 
 Fields
 ~~~~~~
 
-============== ======= ================= ======== ============================================================
-Register       Bits    Field             Reset    Description
-============== ======= ================= ======== ============================================================
-``ID``         31:8    BLOCK             0x455155 the block ("EQU")
-``ID``         7:4     MAJOR             1        major revision
-``ID``         3:0     MINOR             0        minor revision
-``CTRL``       1:0     MODE              0        0 CMA, 1 DD, 2 AUTO, 3 DD
-``CTRL``       2       QAM16             0        16QAM, else QPSK
-``CTRL``       3       FREEZE            0        hold the taps
-``CTRL``       4       XY_ALIGN          1        turn the Y row towards the X phase each window
-``COMMAND``    0       TAP_RESET         0        load the centre spike (see "Taps")
-``COMMAND``    1       CLEAR             0        clear the four counters
-``R2``         15:0    QPSK              4050     CMA radius R2 for QPSK, output LSB squared
-``R2``         31:16   QAM16             2970     CMA radius R2 for 16QAM
-``DD_LEVEL``   7:0     QPSK              45       QPSK level per axis, output LSB
-``DD_LEVEL``   15:8    QAM16             15       16QAM unit level a per axis (levels a and 3a)
-``STEP``       4:0     MU_CMA            3        CMA step shift
-``STEP``       12:8    MU_DD             3        DD step shift
-``STEP``       20:16   LAMBDA            0        leakage shift, 0 for no leakage
-``STEP``       27:24   XY_SHIFT          2        X-Y alignment step shift, 0 acts as 1
-``STEP``       31:28   reserved          0
-``WINDOW``     2:0     GLOG              0        G = 2^(6 + GLOG), values above 4 act as 4
-``WINDOW``     15:8    AUTO              16       CMA windows of AUTO
-``TRACK``      3:0     SMOOTH            4        frequency smoother shift
-``TRACK``      12:8    CMA_SHIFT         16       CMA error shift
-``TRACK_THRESHOLD`` 19:0 THRESHOLD       64       least ``|re| + |im|`` of a fourth-power sum that moves ω or θ
-``RING``       15:0    INNER             1100     inner ring when ``|p|^2 < 16 INNER``
-``RING``       31:16   OUTER             3100     outer ring when ``|p|^2 >= 16 OUTER``
-``LOS``        19:0    THRESHOLD         16       loss of signal when the window's input power per beat,
-                                                  summed over the subset lanes, is below
-``FLOOR``      19:0    THRESHOLD         64       reload when a polarization's output power per beat,
-                                                  summed over the subset lanes, is below
-``RHO``        7:0     RHO               128      degeneracy when ``|C|^2 > RHO/256 P_X P_Y``, 0 turns the
-                                                  test off
-``TAP_INDEX``  6:0     INDEX             0        f N + k; an index of 4N or more makes ``TAP_RE`` and
-                                                  ``TAP_IM`` answer ``PSLVERR``
-``TAP_RE``     31:0    VALUE             \-       reads the 24-bit part sign-extended; a write takes bits 23:0
-``TAP_IM``     31:0    VALUE             \-       as ``TAP_RE``
-``STATUS``     1:0     MODE              0        ``CTRL.MODE`` of the window in progress
-``STATUS``     2       DD                0        the window in progress uses the DD error
-``STATUS``     3       FROZEN            0        the window in progress is frozen
-``STATUS``     4       PENDING           0        inside a pending span
-``STATUS``     5       LOS               0        the last reported window was a loss of signal
-``STATUS``     6       STARTED           0        a beat has been accepted since reset
-``OMEGA``      31:0    OMEGA             0        ω of the last beat of the last reported window, 2^-18 turn a
-                                                  symbol, sign-extended
-============== ======= ================= ======== ============================================================
+==================== ======= ================= ======== ============================================================
+Register             Bits    Field             Reset    Description
+==================== ======= ================= ======== ============================================================
+``ID``               31:8    BLOCK             0x455155 the block ("EQU")
+``ID``               7:4     MAJOR             1        major revision
+``ID``               3:0     MINOR             0        minor revision
+``CTRL``             1:0     MODE              0        0 CMA, 1 DD, 2 AUTO, 3 DD
+``CTRL``             2       QAM16             0        16QAM, else QPSK
+``CTRL``             3       FREEZE            0        hold the taps
+``CTRL``             4       XY_ALIGN          1        turn the Y row towards the X phase each window
+``COMMAND``          0       TAP_RESET         0        load the centre spike (see "Taps")
+``COMMAND``          1       CLEAR             0        clear the four counters
+``R2``               15:0    QPSK              4050     CMA radius R2 for QPSK, output LSB squared
+``R2``               31:16   QAM16             2970     CMA radius R2 for 16QAM
+``DD_LEVEL``         7:0     QPSK              45       QPSK level per axis, output LSB
+``DD_LEVEL``         15:8    QAM16             15       16QAM unit level a per axis (levels a and 3a)
+``STEP``             4:0     MU_CMA            3        CMA step shift
+``STEP``             12:8    MU_DD             3        DD step shift
+``STEP``             20:16   LAMBDA            0        leakage shift, 0 for no leakage
+``STEP``             27:24   XY_SHIFT          2        X-Y alignment step shift, 0 acts as 1
+``STEP``             31:28   reserved          0
+``WINDOW``           2:0     GLOG              0        G = 2^(6 + GLOG), values above 4 act as 4
+``WINDOW``           15:8    AUTO              16       CMA windows of AUTO
+``TRACK``            3:0     SMOOTH            4        frequency smoother shift
+``TRACK``            12:8    CMA_SHIFT         16       CMA error shift
+``TRACK_THRESHOLD``  19:0    THRESHOLD         64       least ``|re| + |im|`` of a fourth-power sum that moves ω or θ
+``RING``             15:0    INNER             1100     inner ring when ``|p|^2 < 16 INNER``
+``RING``             31:16   OUTER             3100     outer ring when ``|p|^2 >= 16 OUTER``
+``LOS``              19:0    THRESHOLD         16       loss of signal when the window's input power per beat,
+                                                        summed over the subset lanes, is below
+``FLOOR``            19:0    THRESHOLD         64       reload when a polarization's output power per beat,
+                                                        summed over the subset lanes, is below
+``RHO``              7:0     RHO               128      degeneracy when ``|C|^2 > RHO/256 P_X P_Y``, 0 turns the
+                                                        test off
+``TAP_INDEX``        6:0     INDEX             0        f N + k; an index of 4N or more makes ``TAP_RE`` and
+                                                        ``TAP_IM`` answer ``PSLVERR``
+``TAP_RE``           31:0    VALUE             \-       reads the 24-bit part sign-extended; a write takes bits 23:0
+``TAP_IM``           31:0    VALUE             \-       as ``TAP_RE``
+``STATUS``           1:0     MODE              0        ``CTRL.MODE`` of the window in progress
+``STATUS``           2       DD                0        the window in progress uses the DD error
+``STATUS``           3       FROZEN            0        the window in progress is frozen
+``STATUS``           4       PENDING           0        inside a pending span
+``STATUS``           5       LOS               0        the last reported window was a loss of signal
+``STATUS``           6       STARTED           0        a beat has been accepted since reset
+``OMEGA``            31:0    OMEGA             0        ω of the last beat of the last reported window, 2^-18 turn a
+                                                        symbol, sign-extended
+==================== ======= ================= ======== ============================================================
 
 Before the first beat, ``STATUS`` shows the register values, so MODE, DD (MODE 1, 3, or AUTO with
 ``WINDOW.AUTO`` = 0) and FROZEN follow ``CTRL`` at once. ``ERROR_POWER`` is the sum of the squared

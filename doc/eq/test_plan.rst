@@ -44,11 +44,11 @@ freeze_tap_read_write         FREEZE, tap reads and writes, refused writes, unma
                               and writes to read-only registers.
 modulation_switch             QPSK to 16QAM and back at window boundaries.                        always
 all_zero_input                All-zero input: LOS windows, no tap movement, estimates held.       always
-full_scale_input              Full-scale input drives the FIR and the output into saturation.      always
+full_scale_input              Full-scale input drives the FIR and the output into saturation.     always
 reset_mid_traffic             Resets with beats in flight, an access in the first cycle after     always
                               each reset, and a tap reset together with the first beat.
 reset_under_backpressure      Resets while beats wait in the output buffer.                       random
-gap_stall_same_a, _b, _c      One stimulus under three gap and stall patterns gives the same       always,
+gap_stall_same_a, _b, _c      One stimulus under three gap and stall patterns gives the same      always,
                               expected file (checked by the case writer) and the same output.     random,
                                                                                                   gap_stall
 register_map                  Every register's reset value, readback, strobes and PSLVERR.        always

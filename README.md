@@ -22,6 +22,10 @@ The design is described in `doc/design.rst`, the ports and registers in `doc/int
 `doc/test_plan.rst` and the review findings in `doc/design_review.rst`. Software finds the register map in
 `sw/include/cpr_regs.h`.
 
+The repository also holds the first of the engine's companion blocks, a 2x2 butterfly equalizer with CMA and
+DD adaptation, in its own subtrees (`rtl/eq/`, `dv/eq/`, `doc/eq/`, `syn/eq/`). It is described in the
+section "Butterfly equalizer" below, and the checks of both blocks run together.
+
 ## Release 1.0
 
 This version is released as revision 1.0 of the block. Its `ID` register reads 0x4350_5210, and the fields of
@@ -64,23 +68,25 @@ that register are described in `doc/interface.rst`. The release does not include
 `N passed, M failed`. CI runs it through `.ci/run`, which first installs the Debian and Python packages it
 needs. In a clean clone of this version on 8 cores, `.ci/run` took 20 minutes (1,187 s) and ended with 282
 passed and 1 failed, the failure being the listed known issue. Each check leaves its log under
-`build/results/`. A failing test listed in `dv/known_issues.txt` is reported but does not fail the run.
+`build/results/`. A failing test listed in `dv/known_issues.txt` or `dv/eq/known_issues.txt` is reported but
+does not fail the run.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the full build (`cpr_top`) and the 12-lane build (`cpr_top_layout`), with the waivers in `lint/` |
-| `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | model self-test, unit testbenches, every top-level case under the simulator and the target checks |
-| `make coverage` | the top-level cases under Verilator from a random initial state, with line and branch coverage of `rtl/` against 90 percent |
-| `make formal` | SymbiYosys proofs of stream order (on the 12-lane top and a 4-lane skeleton), of the pilot judgement and of the ingress slots, and a simulation of the same harnesses |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` on copies of the RTL |
+| `make lint` | Verilator `-Wall` and slang on the engine's full build (`cpr_top`) and 12-lane build (`cpr_top_layout`) and on the equalizer's (`cpr_eq_top`, `cpr_eq_top_layout`), with the waivers in `lint/` |
+| `make elab` | synthesis reads the four builds and refuses latches, loops, undriven and multiply driven nets |
+| `make test` | both blocks: model self-tests, unit testbenches, every top-level case under the simulator and the target checks (`make eq-test` runs the equalizer's alone) |
+| `make coverage` | the top-level cases of each block under Verilator from a random initial state, with line and branch coverage of `rtl/` and of `rtl/eq/` against 90 percent |
+| `make formal` | SymbiYosys proofs of the engine's stream order (on the 12-lane top and a 4-lane skeleton), pilot judgement and ingress slots, and of the equalizer's stream order and one update a window, and a simulation of the same harnesses |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` and `dv/eq/mutants.tsv` on copies of the RTL |
 
 The longer flows and a few extra checks are run by hand, outside CI:
 
 | Target | What it runs |
 | --- | --- |
 | `make test-verilator` | the top-level cases under Verilator, from a random initial state |
-| `make synth` | synthesis of the full 48-lane build at the slow corner, area per unit, slack and filter multiplies |
+| `make synth` | synthesis of the engine's full 48-lane build at the slow corner, area per unit, slack and filter multiplies |
+| `make eq-synth` | synthesis of the equalizer's 48-lane build at the slow corner, area per unit, slack and products |
 | `make pnr` | synthesis and layout of the 12-lane build at the slow and fast corners, with a check of the flow's reports |
 | `make equiv` | equivalence of a 12-lane netlist (by default the synthesized one, `EQUIV_NETLIST` for the routed one) to its RTL |
 | `make gls` | six 12-lane cases from the model on the RTL and then on a 12-lane netlist (`GLS_NETLIST`), every flip-flop starting at X |
@@ -143,6 +149,108 @@ before repair, with a placement density of 0.65. `make pnr` fails unless every n
 leaves no DRC violation, and setup and hold are met at both corners at 360 MHz. It leaves the routed netlist,
 its constraints, parasitics and reports in `build/pnr/out`, and the figures in `build/pnr/out/summary.txt`.
 The whole 12-lane build is routed in one run.
+
+## Butterfly equalizer
+
+The repository also holds the first companion block, a 2x2 butterfly equalizer with constant-modulus (CMA) and
+decision-directed (DD) adaptation. It is usable alone: its own top (`cpr_eq_top`, 48 lanes, and
+`cpr_eq_top_layout`, 12 lanes), configuration struct, file list (`rtl/eq/cpr_eq.f`), APB4 registers
+(`sw/include/cpr_eq_regs.h`), tests and documents, and it shares only the generic leaf modules of `rtl/`
+(reset synchronizer, delay line, output buffer, CORDIC and sine table) with the engine. Each cycle it takes
+96 X and 96 Y samples at two samples per symbol and hands 48 X and 48 Y symbols on a fixed 7 cycles later.
+The design is described in `doc/eq/design.rst`, the ports and registers in `doc/eq/interface.rst`, the
+tests in `doc/eq/test_plan.rst` and the review findings in `doc/eq/design_review.rst`.
+
+```
+ timing recovery                                                              carrier recovery
+ ------------> ingress ----> butterfly FIR (4 x 11 taps) ----> output -------------------->
+                  |                 |  subset lanes 6i, 6i+1
+                  |                 v
+                  |          tracker and error (frequency, beat phase, CMA or DD error)
+                  |                 |
+                  +--- windows ---> correlator (gradient and window sums) ---> tap bank ---+
+                                                                                          |
+                  taps, loaded at the acceptance of each beat <---------------------------+
+ APB4 -----> registers (settings at window boundaries, tap port, monitors)
+```
+
+### Features
+
+- 96 X and 96 Y samples a beat in, 48 X and 48 Y symbols out, 8-bit I and Q, valid and ready on both
+  streams, fixed latency of 7 cycles, and a two-entry output buffer that stops the pipeline only when full.
+- Four complex filters of 11 taps at half the symbol period in the causal form, with 9 samples of history,
+  so that output lane n of beat m is symbol 48m + n - 2. The products use the three-multiply form and are
+  summed in carry-save trees.
+- CMA, DD and AUTO (CMA for a set number of windows, then DD), QPSK and 16QAM, with CMA radii, DD levels,
+  step shifts, leakage and window length of 64 to 1,024 beats from registers. Every recursion advances on
+  accepted beats only, so gaps and stalls do not change the output.
+- An open-loop carrier tracker on the adaptation subset (a sixth of the lanes): a smoothed differential
+  fourth-power frequency estimate over ±Rs/8, a phase accumulator and a per-beat phase θ = arg(-S)/4 per
+  polarization, with QPSK partitioning in 16QAM.
+- One tap update a window from 24-bit accumulators, applied at a fixed beat (56) of the next window, with
+  rounding, saturation, leakage, freeze, tap reset, a loss-of-signal guard, a centre-spike reload when an
+  output dies, Y-row reinitialization by the unitary constraint when the outputs correlate at lags -1, 0
+  or +1, and a turn of the Y row towards the X phase.
+- Tap read at any time and tap write while frozen with no update pending, error power, counters of
+  degeneracy, loss of signal, reloads and windows, the frequency estimate and the accepted-beat count.
+
+### Measured results
+
+Every figure below was measured on the RTL of this version by the make target named in its row.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Latency | fixed, at most 12 cycles | 7 cycles for every beat (`centre_spike_back_to_back`, `gap_stall_same_a`) | `make test` |
+| Centre spike, noise-free | output equals the input delayed by two symbols | bit-exact in every lane, back to back and with gaps and backpressure | `make test` (`centre_spike_*`) |
+| Accuracy, QPSK and 16QAM | converged output SNR of the RTL within 0.3 dB of the float64 model | @ACCURACY@ | `make test` (`eq_targets.py`) |
+| CMA acquisition, model, 100 random channels | within 3,840 beats on at least 99 of 100, no degenerate end state | @ACQ@ | `make test` (`test_targets_model`) |
+| Polarization rotation of 50 krad/s at 16 GBd | at most 0.5 dB penalty, CMA and DD | @ROT@ | `make test` (`pol_rotation_50krad`, `test_targets_model`) |
+| DD against CMA, 16QAM, equal step | DD's steady-state SNR above CMA's | @DDCMA@ | `make test` (`register_switch_cma_dd_16qam`, `test_targets_model`) |
+| DD across frequency offset and linewidth | works at ±Rs/8 and linewidth × T up to 1e-4 | @DDRANGE@ | `make test` (`test_targets_model`) |
+| X-Y output phase difference, modulo a quarter turn | within 3 degrees | @XY@ | `make test` (`retarder_xy_phase`, `random_unitary_xy_phase`, `test_targets_model`) |
+| Mixed use, 30,000 beats | bit-exact against the model, no hang (cycle watchdog) | `soak_mixed` passes with random backpressure, gaps, mode switches, freeze, tap reads and writes, loss of signal, commands and six resets | `make test` |
+| Standard-cell area, 48 lanes | under 0.5 mm2 | 0.384 mm2 (FIR 0.195, correlator 0.112, tracker and error 0.050, tap bank 0.023, output 0.003, ingress 0.002, registers 0.0002), 2.68 million cells | `make eq-synth` |
+| Clock, 48 lanes, slow corner | 360 MHz | met by +19.0 ps with the placement estimate of synthesis (latest path in the tap bank's leakage stage); missed with ideal clocks and no buffer repair by 371 ps in the FIR's product stage and by 42 ps in a CORDIC stage of the tracker (known issues) | `make eq-synth` |
+| Line and branch coverage of `rtl/eq`, cover points | 90 percent each, every cover point | @COV@ | `make coverage` |
+| Formal proofs | stream order with nothing lost or duplicated, one update a window | @FORMAL@ | `make formal` |
+| Mutants | every deliberate test bug caught, at most two waived | @MUT@ | `make mutants` |
+
+Per unit, `make eq-synth` gives the following area and worst slack with ideal clocks and no buffer repair. The
+run took 8 minutes on 6 threads and 9 GB.
+
+| Unit | Area (mm2) | Worst slack, ideal clocks |
+| --- | --- | --- |
+| FIR | 0.195 | -371 ps (1,996 endpoints, the product stage, fed by the tap copies of 40 loads a bit) |
+| correlator | 0.112 | +5.2 ps |
+| tracker and error | 0.050 | -42 ps (1 endpoint, the second stage of a θ CORDIC) |
+| tap bank | 0.023 | +53.5 ps |
+| output | 0.003 | met |
+| ingress | 0.002 | met |
+| registers and monitors | 0.0002 | met |
+
+The equalizer has no layout, equivalence or gate-level run yet, and `make pnr`, `make equiv` and `make gls`
+cover the engine only.
+
+### Known issues of the equalizer
+
+- With ideal clocks and no buffer repair, the 48-lane netlist misses 360 MHz in the FIR's product stage
+  (-371 ps) and in the second stage of the tracker's θ CORDICs (-42 ps), while the placement estimate of
+  synthesis meets the clock by +19 ps. The FIR's miss is mostly the fanout of the local tap copies, about
+  1.1 ns of slew before the first adder. A second attempt halved the sample fanout and split each product
+  sum into two half-trees, which took the FIR alone from -350 to -276 ps, but in the whole design
+  synthesis spent the time on smaller adders and the figure stayed at -371 ps. The CORDIC is the engine's
+  leaf module, reused unchanged.
+- CMA can settle with the X and Y outputs one or more symbols apart (22 of the 100 random channels of the
+  acquisition test in the model). The specification sets no rule for the X-Y delay, and the carrier recovery
+  engine's pilots assume aligned polarizations.
+- Degeneracy is tested at lags of -1, 0 and +1 symbols only, as specified. A Y row equal to the X row
+  shifted by two symbols still fits the taps and would not be caught. None of the 100 random channels ended
+  in such a state.
+- The correlator's unit testbench does not reach the exact equality of the degeneracy compare
+  (256 |c|^2 = RHO P_X P_Y), so a change from > to >= there is not caught.
+- Register accesses in the top-level cases run between beats, apart from the one that runs with the first
+  beat after each reset. An access that completes in the cycle of any other accepted beat is checked only by
+  the unit testbenches of the registers, the ingress and the tap bank.
 
 ## Known issues
 
