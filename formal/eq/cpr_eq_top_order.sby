@@ -27,7 +27,8 @@ prep -top cpr_eq_top_order_fv
 control: delete t:$check n:p_data_* %i
 flatten
 # The FIR's tap copies are loaded from the tap bank at every advance. Within the bound the bank holds the
-# centre spike, so we drive the copies with it and let the constant fold the products away.
+# centre spike, so we drive the copies with it. The products by zero fold away here, and the solver's own
+# rewriting takes the products by the constant unity parts.
 data: select -set copies w:u_top.u_top.u_fir.tap_q %ci1 w:u_top.u_top.u_fir.tap_q %d
 data: select -assert-min 1 @copies
 data: delete @copies
@@ -40,7 +41,6 @@ select -set observed t:$check %ci*
 delete @observed %n t:* %i
 opt_clean
 select -assert-min 1 t:$check
-data: select -assert-none t:$mul
 
 [files]
 rtl/

@@ -28,8 +28,9 @@ section "Butterfly equalizer" below, and the checks of both blocks run together.
 
 ## Release 1.0
 
-This version is released as revision 1.0 of the block. Its `ID` register reads 0x4350_5210, and the fields of
-that register are described in `doc/interface.rst`. The release does not include:
+The engine in this repository is revision 1.0 of the block, as released. Its `ID` register reads 0x4350_5210,
+and the fields of that register are described in `doc/interface.rst`. The equalizer is not part of a
+release yet: it has no layout, equivalence check or gate-level run. The engine's release does not include:
 
 - a layout of the 48-lane build, which is synthesized and timed only (the specification leaves the full width
   to synthesis and routes a 12-lane build)
@@ -202,18 +203,18 @@ Every figure below was measured on the RTL of this version by the make target na
 | --- | --- | --- | --- |
 | Latency | fixed, at most 12 cycles | 7 cycles for every beat (`centre_spike_back_to_back`, `gap_stall_same_a`) | `make test` |
 | Centre spike, noise-free | output equals the input delayed by two symbols | bit-exact in every lane, back to back and with gaps and backpressure | `make test` (`centre_spike_*`) |
-| Accuracy, QPSK and 16QAM | converged output SNR of the RTL within 0.3 dB of the float64 model | @ACCURACY@ | `make test` (`eq_targets.py`) |
-| CMA acquisition, model, 100 random channels | within 3,840 beats on at least 99 of 100, no degenerate end state | @ACQ@ | `make test` (`test_targets_model`) |
-| Polarization rotation of 50 krad/s at 16 GBd | at most 0.5 dB penalty, CMA and DD | @ROT@ | `make test` (`pol_rotation_50krad`, `test_targets_model`) |
-| DD against CMA, 16QAM, equal step | DD's steady-state SNR above CMA's | @DDCMA@ | `make test` (`register_switch_cma_dd_16qam`, `test_targets_model`) |
-| DD across frequency offset and linewidth | works at ±Rs/8 and linewidth × T up to 1e-4 | @DDRANGE@ | `make test` (`test_targets_model`) |
-| X-Y output phase difference, modulo a quarter turn | within 3 degrees | @XY@ | `make test` (`retarder_xy_phase`, `random_unitary_xy_phase`, `test_targets_model`) |
+| Accuracy, QPSK and 16QAM | converged output SNR of the RTL within 0.3 dB of the float64 model | RTL minus float64 from -0.02 to -0.16 dB over the ten cases with an SNR target (QPSK -0.02 to -0.06 dB, 16QAM -0.12 to -0.16 dB) | `make test` (`eq_targets.py`) |
+| CMA acquisition, model, 100 random channels | within 3,840 beats on at least 99 of 100, no degenerate end state | 100 of 100 in both the float64 and the bit-true model, median 885 and at most 3,371 beats (bit-true), no degenerate end state; `cma_acquire_qpsk` and `cma_acquire_16qam` converge in the RTL | `make test` (`test_targets_model`) |
+| Polarization rotation of 50 krad/s at 16 GBd | at most 0.5 dB penalty, CMA and DD | at most 0.08 dB in the model (three channels, CMA and DD); 0.03 dB (CMA) and 0.02 dB (DD) in the RTL | `make test` (`pol_rotation_50krad`, `test_targets_model`) |
+| DD against CMA, 16QAM, equal step | DD's steady-state SNR above CMA's | +0.76 to +0.94 dB in the bit-true model (three channels); +4.07 dB in the RTL case, whose CMA stretch is shorter | `make test` (`register_switch_cma_dd_16qam`, `test_targets_model`) |
+| DD across frequency offset and linewidth | works at ±Rs/8 and linewidth × T up to 1e-4 | DD converges and ends above its CMA start at offsets of -Rs/8, -Rs/16, 0, +Rs/16 and +Rs/8 with linewidth × T 1e-4 (model) | `make test` (`test_targets_model`) |
+| X-Y output phase difference, modulo a quarter turn | within 3 degrees | at most 0.31 degrees over 100 channels (bit-true model); 0.04 and -0.03 degrees in the RTL cases | `make test` (`retarder_xy_phase`, `random_unitary_xy_phase`, `test_targets_model`) |
 | Mixed use, 30,000 beats | bit-exact against the model, no hang (cycle watchdog) | `soak_mixed` passes with random backpressure, gaps, mode switches, freeze, tap reads and writes, loss of signal, commands and six resets | `make test` |
 | Standard-cell area, 48 lanes | under 0.5 mm2 | 0.384 mm2 (FIR 0.195, correlator 0.112, tracker and error 0.050, tap bank 0.023, output 0.003, ingress 0.002, registers 0.0002), 2.68 million cells | `make eq-synth` |
 | Clock, 48 lanes, slow corner | 360 MHz | met by +19.0 ps with the placement estimate of synthesis (latest path in the tap bank's leakage stage); missed with ideal clocks and no buffer repair by 371 ps in the FIR's product stage and by 42 ps in a CORDIC stage of the tracker (known issues) | `make eq-synth` |
-| Line and branch coverage of `rtl/eq`, cover points | 90 percent each, every cover point | @COV@ | `make coverage` |
-| Formal proofs | stream order with nothing lost or duplicated, one update a window | @FORMAL@ | `make formal` |
-| Mutants | every deliberate test bug caught, at most two waived | @MUT@ | `make mutants` |
+| Line and branch coverage of `rtl/eq`, cover points | 90 percent each, every cover point | 98.6 percent of lines (1,165 of 1,182) and 95.8 percent of branches (319 of 333) of `rtl/eq`, no exclusions, 40 of 40 cover points | `make coverage` |
+| Formal proofs | stream order with nothing lost or duplicated, one update a window | unbounded: stream order on a skeleton with the real ingress, stall rule and output unit, the port rules of the 12-lane top, and on the tap bank no overlapping pending spans, changes only at report beats, writes and tap resets, and at most one adaptation change a window; bounded to 20 cycles on the 12-lane top: every lane in place, each beat delivered once and in order, latency 7 | `make formal` |
+| Mutants | every deliberate test bug caught, at most two waived | 30 rows across the seven units, 30 caught, none waived | `make mutants` |
 
 Per unit, `make eq-synth` gives the following area and worst slack with ideal clocks and no buffer repair. The
 run took 8 minutes on 6 threads and 9 GB.
