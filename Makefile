@@ -506,7 +506,7 @@ eq-test-targets:
 	for name in $$names; do $(RECORD) eq_top/$$name/target -- $(EQ_TARGETS) $(EQ_CASES)/$$name || true; done
 
 eq-test-model:
-	-@$(RECORD) eq_model/test_model -- $(PYTHON) -m pytest -q -p no:cacheprovider $(EQ_MODEL_TESTS)
+	-@$(RECORD) eq_model/test_model -- $(PYTHON) -m pytest -q -s -p no:cacheprovider $(EQ_MODEL_TESTS)
 
 eq-test-units:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(EQ_UNIT_NAMES:%=eq-unit-%)
