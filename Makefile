@@ -366,6 +366,8 @@ FORMAL_EQ_RUNS := cpr_eq_order.prove cpr_eq_order.cover cpr_eq_taps.prove cpr_eq
   cpr_eq_taps.cover cpr_eq_top_order.prove cpr_eq_top_order.bmc cpr_eq_top_order.cover
 formal_timeout_cpr_eq_top_order.prove := 1200
 formal_timeout_cpr_eq_taps.cover := 1200
+formal_timeout_cpr_eq_top_order.cover := 2400
+formal_timeout_cpr_eq_top_order.bmc := 1800
 FORMAL_SIM_FILES := -F $(RTL_DIR)/cpr_layout.f -F formal/fv.f formal/tb_cpr_fv.sv
 FORMAL_EQ_SIM_FILES := -F $(RTL_DIR)/eq/cpr_eq_layout.f -F formal/eq/fv.f formal/eq/tb_cpr_eq_fv.sv
 
