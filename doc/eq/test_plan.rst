@@ -120,6 +120,11 @@ cpr_eq_top_order.bmc    Bounded to 20 cycles on the real 12-lane top with the ce
 ``*.cover``             The harnesses reach their interesting states.
 ======================= ===========================================================================
 
+The bounded runs of the 12-lane top drive the FIR's tap copies with the centre spike. The products by zero
+fold away before the solver starts, and the solver's own rewriting takes the products by the unity parts. The
+run ``cpr_eq_top_order.cover`` then takes about 16 minutes, most of the time of ``make formal``, and
+``cpr_eq_top_order.bmc`` about 6.
+
 Coverage and mutants
 --------------------
 
