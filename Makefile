@@ -463,6 +463,8 @@ EQ_TB_TOP ?= tb_cpr_eq_top
 EQ_MAKE_CASES ?= $(PYTHON) dv/eq/model/make_cases.py --out $(EQ_CASES)
 EQ_TARGETS ?= $(PYTHON) dv/eq/model/eq_targets.py
 EQ_MODEL_TESTS ?= dv/eq/model/test_cases_model.py dv/eq/model/test_targets_model.py
+# The case writer and the model's target tests take about four minutes each on 8 free cores
+EQ_MODEL_TIMEOUT ?= 900
 EQ_MUTANT_TABLE ?= dv/eq/mutants.tsv
 EQ_MUTANT_UNITS ?= eq_ingress eq_fir eq_output eq_error eq_grad eq_taps eq_regs
 eq_top_files = -F $(RTL_DIR)/eq/cpr_eq.f -F $(EQ_TB_LIST)
@@ -488,7 +490,7 @@ eq-test-steps: eq-test-top eq-test-targets eq-test-model eq-test-units
 
 eq-cases:
 	@rm -rf $(EQ_CASES)
-	@$(RECORD) eq_top/make_cases -- $(EQ_MAKE_CASES)
+	@$(RESULTS) run --quiet --timeout $(EQ_MODEL_TIMEOUT) eq_top/make_cases -- $(EQ_MAKE_CASES)
 	@mkdir -p $(EQ_BUILD)/top
 	@find $(EQ_CASES) -mindepth 1 -maxdepth 1 -type d -printf '%f\n' | sort \
 	  | awk '{ print $$1, "$(SEED)", "$(CASE_ARG)$(EQ_CASES)/" $$1 }' >$(EQ_BUILD)/top/list.txt
@@ -508,7 +510,8 @@ eq-test-targets:
 	for name in $$names; do $(RECORD) eq_top/$$name/target -- $(EQ_TARGETS) $(EQ_CASES)/$$name || true; done
 
 eq-test-model:
-	-@$(RECORD) eq_model/test_model -- $(PYTHON) -m pytest -q -s -p no:cacheprovider $(EQ_MODEL_TESTS)
+	-@$(RESULTS) run --quiet --timeout $(EQ_MODEL_TIMEOUT) eq_model/test_model -- $(PYTHON) -m pytest -q -s \
+	  -p no:cacheprovider $(EQ_MODEL_TESTS)
 
 eq-test-units:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(EQ_UNIT_NAMES:%=eq-unit-%)
