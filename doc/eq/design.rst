@@ -49,12 +49,13 @@ Tracker and error   ``cpr_eq_error``    frequency, phase accumulator, beat phase
                                         error, quantization
 Correlator          ``cpr_eq_grad``     delay-matched input windows, gradient, window sums and the   8
                                         window's decisions
-Tap bank            ``cpr_eq_taps``     accumulators, update, leakage, saturation, reload, Y-row     8
-                                        reinitialization and X-Y alignment, pending span, tap access
+Tap bank            ``cpr_eq_taps``     accumulators, update, leakage, saturation, reload, Y-row     9
+                                        reinitialization, X-Y alignment, row centring, pending span,
+                                        tap access
 Registers           ``cpr_eq_regs``     APB4 slave, settings, tap port, monitors, status             \-
 =================== =================== ============================================================ =========
 
-The tracker, correlator and tap bank budgets add up with the ingress and the FIR to 53 advancing cycles,
+The tracker, correlator and tap bank budgets add up with the ingress and the FIR to 54 advancing cycles,
 within K = 56, so an update is always formed before its report beat arrives.
 
 Windows and settings
@@ -232,8 +233,8 @@ and keeps ω of its last beat. With g = log2 G:
 * The window is a loss of signal (LOS) when (P_in >> g) < ``LOS``. P_in >> g is the input power of one beat,
   summed over the subset lanes.
 * The output is low when the mode is CMA or AUTO and (P_X >> g) < ``FLOOR`` or (P_Y >> g) < ``FLOOR``.
-* The window is degenerate when it uses the CMA error, ``RHO`` is not 0, the window before it did not
-  reinitialize, and for some lag l, 256 (c.re^2 + c.im^2) > ``RHO`` (P_X >> g)(P_Y >> g), where
+* The window is degenerate when it uses the CMA error, ``RHO`` is not 0, the window before it neither
+  reinitialized nor moved a row (see "Row centring"), and for some lag l, 256 (c.re^2 + c.im^2) > ``RHO`` (P_X >> g)(P_Y >> g), where
   c = C_0 >>> g for lag 0 and c = (2 C_l) >>> g for lags + and -, whose sums have one term a pair where
   the powers have two.
 * The mean X-Y difference is Δ >>> g, a signed 16-bit value.
@@ -272,12 +273,49 @@ last beat, with μ = ``STEP.MU_CMA`` or ``STEP.MU_DD`` for the window's error an
    2π 2^-18, so the step is about 1.27 2^-t of D. The turn of one window lands at the report beat, so most
    of the next window is still measured on the old taps. With G = 64 a step of 1.27 D would overshoot and
    grow, which is why t is at least 1.
-4. A ``TAP_RESET`` inside the window's pending span replaces the result with the centre spike.
+4. Then, if the window moves a row (see "Row centring"), the moved filters of the result shift by two taps.
+5. A ``TAP_RESET`` inside the window's pending span replaces the result with the centre spike.
 
 The LOS window is counted even when frozen. ``WINDOW_COUNT`` counts every window.
 
 A window whose update reloaded or reinitialized, and a window that was a loss of signal, raise a restart
 event of AUTO's count at its report beat (see the interface document, section "Modes").
+
+Row centring
+~~~~~~~~~~~~
+
+Every window that is not frozen measures both rows on the FIR taps T as they stand after its last beat is
+accepted. The taps cannot change between that acceptance and the window's report beat, because the window
+is then pending, so these are the taps that its update starts from. With q = T >>> 4 for each part (8 bits),
+row X made of filters XX and XY and row Y of filters YX and YY, and c = (N - 1) / 2:
+
+::
+
+   e_r(k) = q_r1(k).re^2 + q_r1(k).im^2 + q_r2(k).re^2 + q_r2(k).im^2        k = 0 .. N-1
+   E_r = sum over k of e_r(k)                                                (unsigned, 20 bits)
+   M_r = sum over k of (k - c) e_r(k)                                        (signed, 24 bits)
+
+The centroid of row r is c + M_r / E_r taps, but only the readback divides. With TC = ``CENTRE.TC`` and
+TD = ``CENTRE.TD`` in quarter taps, a window moves a row when ``CTRL.CENTRE`` of the window is set and its
+update steps (it is neither a loss of signal, nor a reload, nor a reinitialization):
+
+1. If 4 ``|M_X|`` > TC E_X, all four filters move. With M_X > 0 every filter becomes h(k) = h(k + 2), and with
+   M_X < 0 it becomes h(k) = h(k - 2), a tap outside 0 .. N-1 reading as zero.
+2. Otherwise, with D = M_Y E_X - M_X E_Y, if 4 ``|D|`` > TD E_X E_Y, filters YX and YY move, by h(k + 2) when
+   D > 0 and by h(k - 2) when D < 0.
+
+A larger k is an older sample, so a positive M means the row's output is late, and the move to h(k + 2)
+makes it one symbol earlier. A row whose energy E is 0 never moves and never makes the other row move,
+because both tests then compare 0 with 0.
+
+The move applies to the result of step 3, after the Y row was turned, and lands with the update at the
+report beat. The window's report carries the move, which counts in ``SHIFT_COUNT``, and the correlator skips
+the degeneracy test of the next window, in which the move lands. The report of every window that is not
+frozen also carries the centroids for ``CENTROID``, X_c = trunc(256 M_X / E_X) and Y_c = trunc(256 M_Y / E_Y),
+each rounded towards zero and 0 when its E is 0, in 2^-8 tap from the centre tap.
+
+The float64 model applies the same rule to its unrounded taps, with the centroids taken exactly and the
+thresholds TC / 4 and TD / 4 in taps.
 
 CMA restores the gain that a small turn changes, and the turn moves only the Y row, so the X output keeps
 its phase and Y follows it in every mode. Leakage keeps the taps of the out-of-band half of the fractionally
@@ -310,6 +348,11 @@ DD range                         DD works at frequency offsets up to ±Rs/8    `
 X-Y phase                        converged X-Y output phase difference within ``retarder_xy_phase``,
                                  3 degrees modulo a quarter turn              ``random_unitary_xy_phase``,
                                                                               ``test_xy_phase``
+X-Y delay                        converged X and Y outputs on the same symbol ``test_row_centring``, model,
+                                 on all of 100 random channels with a         100 random channels and the
+                                 differential group delay up to 0.3 symbol,   50 krad/s tracking case, and the
+                                 with no move after convergence, tracking     ``centring_*`` cases (RTL)
+                                 included
 ================================ ============================================ ====================================
 
 The settings that reach these figures at 48 lanes are the reset values with ``RHO`` = 32 for acquisition (the

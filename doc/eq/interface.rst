@@ -104,7 +104,7 @@ Settings
 ~~~~~~~~
 
 The settings are the fields of ``CTRL``, ``R2``, ``DD_LEVEL``, ``STEP``, ``WINDOW``, ``TRACK``, ``RING``,
-``LOS``, ``FLOOR`` and ``RHO``. A window works under the register values as they stand when its first beat is
+``LOS``, ``FLOOR``, ``RHO`` and ``CENTRE``. A window works under the register values as they stand when its first beat is
 accepted, and a write that completes in the cycle of that acceptance counts as made before it. While no beat
 has been accepted since reset, a write takes effect at once. Every beat of a window therefore passes through
 the filters, the tracker, the error and the correlator under one set of settings.
@@ -158,6 +158,33 @@ nothing.
 Inside one it replaces the pending update, so that the spike lands at the report beat and no update formed
 from the old taps loads over it.
 
+Row centring
+~~~~~~~~~~~~
+
+CMA can settle a row one or more symbols early or late, and the carrier recovery engine downstream needs the
+X and Y outputs on the same symbol. Each window that is not frozen therefore measures the tap-energy centroid
+of the X row (filters XX and XY) and of the Y row (filters YX and YY) on the taps as they stand after the
+window's last beat is accepted, which are the taps that its update starts from. When ``CTRL.CENTRE`` is set
+and the window's update steps the taps (it is not a loss of signal, a reload or a reinitialization), the
+update also moves whole rows by two taps, which is one symbol:
+
+* If the X row's centroid lies more than ``CENTRE.TC`` from the centre tap, both rows move two taps towards
+  the centre, so both outputs move by one symbol together.
+* Otherwise, if the Y row's centroid differs from the X row's by more than ``CENTRE.TD``, the Y row alone
+  moves two taps towards the X row's centroid.
+
+A move fills the two vacated taps of each filter with zeros and is part of the window's update, so it lands at
+the report beat with the rest. At most one move is made a window. The window in which the move lands is not
+tested for degeneracy, as after a reinitialization. A move is counted in ``SHIFT_COUNT`` at the report beat,
+also when a ``TAP_RESET`` in the pending span replaces the update, and it is not a restart event of AUTO.
+``CENTROID`` shows both centroids of the last reported window that was not frozen. The design document
+(section "Row centring") gives the measurement bit for bit.
+
+The rule is specified for a differential group delay of up to 0.3 symbol. Correctly aligned rows have
+centroids up to the group delay apart, in taps, and rows a symbol apart can come as close as two taps less
+the group delay, so with the reset thresholds of one tap a channel with more than 0.3 symbol of group delay
+can see a correct pair moved or a skewed pair kept.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -178,6 +205,7 @@ tap write inside a pending span                                ``PSLVERR``, no c
 ``CLEAR`` in the cycle of a report beat                        counters cleared, then the report counted
 two ``TAP_RESET`` writes in one pending span                   the spike lands once, at the report beat
 write of ``FREEZE`` inside a window                            takes effect at the next window
+``CENTRE`` or ``CTRL.CENTRE`` write inside a window            takes effect at the next window
 ============================================================== ==========================================
 
 Registers
@@ -196,7 +224,7 @@ Register map
 Offset      Name                 Access Description
 =========== ==================== ====== ====================================================================
 0x000       ``ID``               RO     block and revision, 0x4551_5510
-0x004       ``CTRL``             RW     mode, modulation, freeze, X-Y alignment
+0x004       ``CTRL``             RW     mode, modulation, freeze, X-Y alignment, row centring
 0x008       ``COMMAND``          WO     tap reset and counter clear, reads as zero
 0x00C       ``R2``               RW     CMA radii
 0x010       ``DD_LEVEL``         RW     DD decision levels
@@ -208,6 +236,7 @@ Offset      Name                 Access Description
 0x028       ``LOS``              RW     loss-of-signal threshold
 0x02C       ``FLOOR``            RW     output power floor
 0x030       ``RHO``              RW     degeneracy threshold
+0x034       ``CENTRE``           RW     row-centring thresholds
 0x040       ``TAP_INDEX``        RW     tap selected for ``TAP_RE`` and ``TAP_IM``
 0x044       ``TAP_RE``           RW     real part of the selected tap accumulator
 0x048       ``TAP_IM``           RW     imaginary part of the selected tap accumulator
@@ -219,6 +248,8 @@ Offset      Name                 Access Description
 0x064       ``RELOAD_COUNT``     RO     centre-spike reloads
 0x068       ``OMEGA``            RO     frequency estimate of the last reported window
 0x06C       ``WINDOW_COUNT``     RO     reported windows
+0x070       ``SHIFT_COUNT``      RO     row moves of row centring
+0x074       ``CENTROID``         RO     tap-energy centroids of both rows
 =========== ==================== ====== ====================================================================
 
 Fields
@@ -234,8 +265,9 @@ Register             Bits    Field             Reset    Description
 ``CTRL``             2       QAM16             0        16QAM, else QPSK
 ``CTRL``             3       FREEZE            0        hold the taps
 ``CTRL``             4       XY_ALIGN          1        turn the Y row towards the X phase each window
+``CTRL``             5       CENTRE            1        row centring (see "Row centring")
 ``COMMAND``          0       TAP_RESET         0        load the centre spike (see "Taps")
-``COMMAND``          1       CLEAR             0        clear the four counters
+``COMMAND``          1       CLEAR             0        clear the five counters
 ``R2``               15:0    QPSK              4050     CMA radius R2 for QPSK, output LSB squared
 ``R2``               31:16   QAM16             2970     CMA radius R2 for 16QAM
 ``DD_LEVEL``         7:0     QPSK              45       QPSK level per axis, output LSB
@@ -258,6 +290,9 @@ Register             Bits    Field             Reset    Description
                                                         summed over the subset lanes, is below
 ``RHO``              7:0     RHO               128      degeneracy when ``|C|^2 > RHO/256 P_X P_Y``, 0 turns the
                                                         test off
+``CENTRE``           5:0     TC                4        X row's centroid limit from the centre tap, quarter taps
+``CENTRE``           13:8    TD                4        limit of the Y row's centroid from the X row's, quarter
+                                                        taps
 ``TAP_INDEX``        6:0     INDEX             0        f N + k; an index of 4N or more makes ``TAP_RE`` and
                                                         ``TAP_IM`` answer ``PSLVERR``
 ``TAP_RE``           31:0    VALUE             \-       reads the 24-bit part sign-extended; a write takes bits 23:0
@@ -270,14 +305,17 @@ Register             Bits    Field             Reset    Description
 ``STATUS``           6       STARTED           0        a beat has been accepted since reset
 ``OMEGA``            31:0    OMEGA             0        ω of the last beat of the last reported window, 2^-18 turn a
                                                         symbol, sign-extended
+``SHIFT_COUNT``      15:0    COUNT             0        row moves, saturating
+``CENTROID``         15:0    X                 0        X row's centroid less the centre tap, 2^-8 tap, signed
+``CENTROID``         31:16   Y                 0        Y row's centroid less the centre tap, 2^-8 tap, signed
 ==================== ======= ================= ======== ============================================================
 
 Before the first beat, ``STATUS`` shows the register values, so MODE, DD (MODE 1, 3, or AUTO with
 ``WINDOW.AUTO`` = 0) and FROZEN follow ``CTRL`` at once. ``ERROR_POWER`` is the sum of the squared
-quantized errors of both polarizations over the window's subset symbols. ``DEGEN_COUNT``, ``LOS_COUNT`` and
-``RELOAD_COUNT`` saturate at 2^16 - 1 and ``WINDOW_COUNT`` wraps at 2^32. ``COMMAND.CLEAR`` and reset clear
-all four. ``BEAT_COUNT``, ``ERROR_POWER`` and ``OMEGA`` are not
-cleared by ``CLEAR``. ``COMMAND`` bits are actions, so a write with both bits low does nothing.
+quantized errors of both polarizations over the window's subset symbols. ``DEGEN_COUNT``, ``LOS_COUNT``,
+``RELOAD_COUNT`` and ``SHIFT_COUNT`` saturate at 2^16 - 1 and ``WINDOW_COUNT`` wraps at 2^32.
+``COMMAND.CLEAR`` and reset clear all five. ``BEAT_COUNT``, ``ERROR_POWER``, ``OMEGA`` and ``CENTROID`` are
+not cleared by ``CLEAR``. ``COMMAND`` bits are actions, so a write with both bits low does nothing.
 
 Reset
 -----
