@@ -233,8 +233,8 @@ and keeps ω of its last beat. With g = log2 G:
 * The window is a loss of signal (LOS) when (P_in >> g) < ``LOS``. P_in >> g is the input power of one beat,
   summed over the subset lanes.
 * The output is low when the mode is CMA or AUTO and (P_X >> g) < ``FLOOR`` or (P_Y >> g) < ``FLOOR``.
-* The window is degenerate when it uses the CMA error, ``RHO`` is not 0, the window before it neither
-  reinitialized nor moved a row (see "Row centring"), and for some lag l, 256 (c.re^2 + c.im^2) > ``RHO`` (P_X >> g)(P_Y >> g), where
+* The window is degenerate when it uses the CMA error, ``RHO`` is not 0, the report of the window before it
+  carried neither a reinitialization nor a move (see "Row centring"), and for some lag l, 256 (c.re^2 + c.im^2) > ``RHO`` (P_X >> g)(P_Y >> g), where
   c = C_0 >>> g for lag 0 and c = (2 C_l) >>> g for lags + and -, whose sums have one term a pair where
   the powers have two.
 * The mean X-Y difference is Δ >>> g, a signed 16-bit value.
@@ -295,27 +295,32 @@ row X made of filters XX and XY and row Y of filters YX and YY, and c = (N - 1) 
    E_r = sum over k of e_r(k)                                                (unsigned, 20 bits)
    M_r = sum over k of (k - c) e_r(k)                                        (signed, 24 bits)
 
-The centroid of row r is c + M_r / E_r taps, but only the readback divides. With TC = ``CENTRE.TC`` and
-TD = ``CENTRE.TD`` in quarter taps, a window moves a row when ``CTRL.CENTRE`` of the window is set and its
-update steps (it is neither a loss of signal, nor a reload, nor a reinitialization):
+The centroid of row r is c + M_r / E_r taps, but only the readback divides. With the limits
+L_c = max(``CENTRE.TC``, 4) and L_d = max(``CENTRE.TD``, 4) in quarter taps, all taken from the window's own
+settings, a window moves a row when ``CTRL.CENTRE`` of the window is set and its update steps (it is neither a
+loss of signal, nor a reload, nor a reinitialization):
 
-1. If 4 ``|M_X|`` > TC E_X, all four filters move. With M_X > 0 every filter becomes h(k) = h(k + 2), and with
-   M_X < 0 it becomes h(k) = h(k - 2), a tap outside 0 .. N-1 reading as zero.
-2. Otherwise, with D = M_Y E_X - M_X E_Y, if 4 ``|D|`` > TD E_X E_Y, filters YX and YY move, by h(k + 2) when
-   D > 0 and by h(k - 2) when D < 0.
+1. If 4 ``|M_X|`` > L_c E_X, all four filters move. With M_X > 0 every accumulator of a filter becomes
+   H(k) = H(k + 2), and with M_X < 0 it becomes H(k) = H(k - 2), an accumulator outside 0 .. N-1 reading as
+   zero.
+2. Otherwise, with the centroid difference D_c = M_Y E_X - M_X E_Y, if 4 ``|D_c|`` > L_d E_X E_Y, filters YX and
+   YY move, to H(k + 2) when D_c > 0 and to H(k - 2) when D_c < 0.
 
-A larger k is an older sample, so a positive M means the row's output is late, and the move to h(k + 2)
-makes it one symbol earlier. A row whose energy E is 0 never moves and never makes the other row move,
-because both tests then compare 0 with 0.
+A larger k is an older sample, so a positive M means the row's output is late, and the move to H(k + 2)
+makes it one symbol earlier. Every test is strict, so equality moves nothing. A row whose E is 0 never causes
+a move, because its test compares 0 with 0, but it moves with the X row under rule 1 (its taps may still be
+nonzero below the 16 of q's resolution). For N up to 15, which the configuration check enforces, D_c fits
+42 signed bits and L_d E_X E_Y 46 bits.
 
-The move applies to the result of step 3, after the Y row was turned, and lands with the update at the
-report beat. The window's report carries the move, which counts in ``SHIFT_COUNT``, and the correlator skips
-the degeneracy test of the next window, in which the move lands. The report of every window that is not
-frozen also carries the centroids for ``CENTROID``, X_c = trunc(256 M_X / E_X) and Y_c = trunc(256 M_Y / E_Y),
-each rounded towards zero and 0 when its E is 0, in 2^-8 tap from the centre tap.
+The move applies to the result of step 3, after the Y row was rebuilt or turned, and lands with the update
+at the report beat. The window's report carries the move, which counts once in ``SHIFT_COUNT``, and the
+correlator skips the degeneracy test of the next window, in which the move lands, even when a ``TAP_RESET``
+replaced the update. The report of every window that is not frozen also carries the centroids for
+``CENTROID``, X_c = trunc(256 M_X / E_X) and Y_c = trunc(256 M_Y / E_Y), each rounded towards zero and 0 when
+its E is 0, in 2^-8 tap from the centre tap.
 
 The float64 model applies the same rule to its unrounded taps, with the centroids taken exactly and the
-thresholds TC / 4 and TD / 4 in taps.
+limits L_c / 4 and L_d / 4 in taps.
 
 CMA restores the gain that a small turn changes, and the turn moves only the Y row, so the X output keeps
 its phase and Y follows it in every mode. Leakage keeps the taps of the out-of-band half of the fractionally

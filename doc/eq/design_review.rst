@@ -161,3 +161,85 @@ The reviewer also worked the latency budget against K (53 advancing cycles of 56
 stalls and long pauses, every width of the arithmetic apart from the two above, the CMA and DD gradient signs,
 the X-Y turn's sign, the θ convention and the frequency estimate's sign and range, and found them sound. The
 reviewer did not simulate the accuracy, acquisition or tracking targets.
+
+Row-centring review
+-------------------
+
+Row centring moves whole rows of taps by one symbol, so that CMA cannot leave the X and Y outputs a symbol
+or more apart. Its detailed design was reviewed before its RTL by a reviewer who had only the requirements,
+the equalizer's plan and the two design documents, and who worked the cases by hand and ran the rule alone
+in a short script of its own. The plan's own review had already found C2 (below). Each later finding
+changed the design documents as the table says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C2
+     - With half a symbol of differential group delay, correctly aligned rows have centroids up to one tap
+       apart and rows a symbol apart can be as close as one tap, so a Y limit of 1.5 taps leaves a Y row
+       skewed and a lower limit moves aligned rows while a rotation sweeps them.
+     - high
+     - The Y limit is one tap after reset, and the rule and its target are specified for a group delay of
+       up to 0.3 symbol (0.4 tap of margin each way). Larger group delays are reported, not bounded.
+     - ``test_row_centring`` (model, 100 channels up to 0.3 symbol and the 50 krad/s case),
+       ``test_cma_acquisition`` (reports the skewed channels), ``centring_y_late``,
+       ``centring_dgd_no_shift``.
+   * - R14
+     - With an X limit of one tap the X test has no hysteresis. A channel delay near half a symbol puts the
+       X centroid near one tap off centre. A move at +1 tap plus a little lands at -1 tap plus a little,
+       and a small dip then moves the rows back. A script of the rule alone, with a 50 krad/s sweep of
+       0.6 tap, made about 500 moves in 20,000 windows.
+     - high
+     - The X limit is 1.5 taps after reset (``CENTRE.TC`` = 6), so a move lands at least half a tap
+       inside the limit on the other side and a sweep of 0.6 tap cannot move the rows back.
+     - ``centring_dgd_no_shift`` (one sample of extra delay, 0.3 symbol of group delay, a slow rotation),
+       ``test_row_centring`` (channel delays across a symbol).
+   * - R15
+     - A limit below one tap moves a row back and forth in every window, because a move changes the
+       centroid by two taps. The degeneracy test then never runs again.
+     - medium
+     - Values of ``TC`` and ``TD`` below 4 act as 4.
+     - Model self-test of the limits, ``register_map``.
+   * - R16
+     - The correlator and the tap bank decide window j after the first beat of window j + 1 has reached
+       them, so a setting loaded from that beat could steer window j's decision.
+     - medium
+     - Every decision of a window uses the window's own settings, which travel with its result (stated in
+       the interface's "Requests that meet").
+     - Settings writes in the last beats of a window in the accesses-during-traffic cases.
+   * - R17
+     - The two documents disagreed on whether the window after a replaced move is tested for degeneracy.
+     - low
+     - The window after a report that carried a move or a reinitialization is not tested, whether or not a
+       ``TAP_RESET`` replaced the update.
+     - Model self-test of the skip.
+   * - R18
+     - ``SHIFT_COUNT`` could be read as counting two for a move of both rows.
+     - low
+     - It counts windows that moved a row.
+     - ``centring_x_off_centre``.
+   * - R19
+     - D named both the X-Y phase difference and the centroid difference, the moves were written on the
+       rounded taps, and the text said a row of zero energy never moves.
+     - low
+     - The centroid difference is D_c, the moves act on the accumulators H, and a row of zero energy never
+       causes a move but moves with the X row.
+     - Model self-tests of the rule.
+   * - R20
+     - The stated widths hold only for N = 11, and the widths of D_c and of the products were not given.
+     - low
+     - N is limited to 15 by the configuration check, and the widths are stated for that limit.
+     - Elaboration of both builds.
+
+The reviewer also checked and found sound: the widths at N = 11, the sign conventions, ties and zero energy,
+limits of 63, rows at the edge of the span, the mirror of a reinitialization followed by a move, the Y test's
+margin, the claim that the taps cannot change between a window's last beat and its report beat, the latency
+budget of 54 advancing cycles, the order of step, turn, move and tap reset, and the counters. The reviewer
+left open whether tap energy drifting in the out-of-band half of the filters without leakage can reach the
+0.4 tap margin over a long converged run, which ``centring_dgd_no_shift`` and ``test_row_centring`` measure.

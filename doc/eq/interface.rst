@@ -174,16 +174,21 @@ update also moves whole rows by two taps, which is one symbol:
   moves two taps towards the X row's centroid.
 
 A move fills the two vacated taps of each filter with zeros and is part of the window's update, so it lands at
-the report beat with the rest. At most one move is made a window. The window in which the move lands is not
-tested for degeneracy, as after a reinitialization. A move is counted in ``SHIFT_COUNT`` at the report beat,
-also when a ``TAP_RESET`` in the pending span replaces the update, and it is not a restart event of AUTO.
-``CENTROID`` shows both centroids of the last reported window that was not frozen. The design document
-(section "Row centring") gives the measurement bit for bit.
+the report beat with the rest. At most one move is made a window, and a move of both rows counts once. The
+report beat of a window that moved a row counts it in ``SHIFT_COUNT``, and the next window is not tested for
+degeneracy, as after a reinitialization. Both hold also when a ``TAP_RESET`` in the pending span replaced the
+update. A move is not a restart event of AUTO. ``CENTROID`` shows both centroids of the last reported window
+that was not frozen. The design document (section "Row centring") gives the measurement bit for bit.
 
-The rule is specified for a differential group delay of up to 0.3 symbol. Correctly aligned rows have
-centroids up to the group delay apart, in taps, and rows a symbol apart can come as close as two taps less
-the group delay, so with the reset thresholds of one tap a channel with more than 0.3 symbol of group delay
-can see a correct pair moved or a skewed pair kept.
+The rule is specified for a differential group delay of up to 0.3 symbol, which is 0.6 tap. Correctly aligned
+rows have centroids up to the group delay apart, and rows a symbol apart come no closer than two taps less the
+group delay, so ``CENTRE.TD`` of one tap leaves 0.4 tap of margin each way. The X row's centroid can sit
+anywhere within a symbol of the centre, because it follows the channel's delay. Near half a symbol it sits
+near one tap off centre, and a rotation sweeps it by up to the group delay. ``CENTRE.TC`` is therefore 1.5
+taps after reset. A move then lands at least half a tap inside the limit on the other side, so a sweep of
+0.6 tap cannot move the rows back. A row may sit up to 1.5 taps (three quarters of a symbol) off centre,
+which leaves the outer taps on that side for residual dispersion. Values of ``TC`` and ``TD`` below one tap act
+as one tap, because a smaller limit would move a row back and forth in every window.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -205,6 +210,9 @@ tap write inside a pending span                                ``PSLVERR``, no c
 ``CLEAR`` in the cycle of a report beat                        counters cleared, then the report counted
 two ``TAP_RESET`` writes in one pending span                   the spike lands once, at the report beat
 write of ``FREEZE`` inside a window                            takes effect at the next window
+settings write in the last beats of a window                   the window's decisions use its own
+                                                               settings, also those formed after the
+                                                               next window's first beat
 ``CENTRE`` or ``CTRL.CENTRE`` write inside a window            takes effect at the next window
 ============================================================== ==========================================
 
@@ -248,7 +256,7 @@ Offset      Name                 Access Description
 0x064       ``RELOAD_COUNT``     RO     centre-spike reloads
 0x068       ``OMEGA``            RO     frequency estimate of the last reported window
 0x06C       ``WINDOW_COUNT``     RO     reported windows
-0x070       ``SHIFT_COUNT``      RO     row moves of row centring
+0x070       ``SHIFT_COUNT``      RO     windows that moved a row
 0x074       ``CENTROID``         RO     tap-energy centroids of both rows
 =========== ==================== ====== ====================================================================
 
@@ -290,9 +298,10 @@ Register             Bits    Field             Reset    Description
                                                         summed over the subset lanes, is below
 ``RHO``              7:0     RHO               128      degeneracy when ``|C|^2 > RHO/256 P_X P_Y``, 0 turns the
                                                         test off
-``CENTRE``           5:0     TC                4        X row's centroid limit from the centre tap, quarter taps
+``CENTRE``           5:0     TC                6        X row's centroid limit from the centre tap, quarter taps,
+                                                        values below 4 act as 4
 ``CENTRE``           13:8    TD                4        limit of the Y row's centroid from the X row's, quarter
-                                                        taps
+                                                        taps, values below 4 act as 4
 ``TAP_INDEX``        6:0     INDEX             0        f N + k; an index of 4N or more makes ``TAP_RE`` and
                                                         ``TAP_IM`` answer ``PSLVERR``
 ``TAP_RE``           31:0    VALUE             \-       reads the 24-bit part sign-extended; a write takes bits 23:0
@@ -305,7 +314,7 @@ Register             Bits    Field             Reset    Description
 ``STATUS``           6       STARTED           0        a beat has been accepted since reset
 ``OMEGA``            31:0    OMEGA             0        ω of the last beat of the last reported window, 2^-18 turn a
                                                         symbol, sign-extended
-``SHIFT_COUNT``      15:0    COUNT             0        row moves, saturating
+``SHIFT_COUNT``      15:0    COUNT             0        windows that moved a row, saturating
 ``CENTROID``         15:0    X                 0        X row's centroid less the centre tap, 2^-8 tap, signed
 ``CENTROID``         31:16   Y                 0        Y row's centroid less the centre tap, 2^-8 tap, signed
 ==================== ======= ================= ======== ============================================================
