@@ -42,6 +42,8 @@ package cpr_eq_pkg;
   localparam int unsigned CorrWidth = 32;  // window correlations
   localparam int unsigned ThetaSumWidth = 26;  // window sum of X-Y phase differences
   localparam int unsigned CountWidth = 16;  // event counters, saturating
+  localparam int unsigned CentreLimitWidth = 6;  // row-centring limits, quarter taps
+  localparam int unsigned CentroidWidth = 16;  // centroid readback, 2^-8 tap
   localparam int unsigned BeatCountWidth = 32;
   localparam int unsigned WindowLogMin = 6;  // G = 2^(WindowLogMin + WINDOW.GLOG)
   localparam int unsigned WindowLogMax = 10;
@@ -57,7 +59,7 @@ package cpr_eq_pkg;
   // within k_update, so an update is always formed before the beat that loads it.
   localparam int unsigned LatencyError = 32;
   localparam int unsigned LatencyGrad = 8;
-  localparam int unsigned LatencyForm = 8;
+  localparam int unsigned LatencyForm = 9;
 
   // Element types
   typedef cpr_pkg::cplx8_t cplx8_t;
@@ -123,6 +125,7 @@ package cpr_eq_pkg;
     logic mod_16qam;
     logic freeze;
     logic xy_align;
+    logic centre;
     logic [15:0] r2_qpsk;
     logic [15:0] r2_16qam;
     logic [7:0] level_qpsk;
@@ -141,6 +144,8 @@ package cpr_eq_pkg;
     logic [19:0] los_threshold;
     logic [19:0] floor_threshold;
     logic [7:0] rho;
+    logic [CentreLimitWidth-1:0] centre_tc;
+    logic [CentreLimitWidth-1:0] centre_td;
   } settings_t;
 
   localparam settings_t SettingsReset = '{
@@ -148,6 +153,7 @@ package cpr_eq_pkg;
       mod_16qam: 1'b0,
       freeze: 1'b0,
       xy_align: 1'b1,
+      centre: 1'b1,
       r2_qpsk: 16'd4050,
       r2_16qam: 16'd2970,
       level_qpsk: 8'd45,
@@ -165,7 +171,9 @@ package cpr_eq_pkg;
       ring_outer: 16'd3100,
       los_threshold: 20'd16,
       floor_threshold: 20'd64,
-      rho: 8'd128
+      rho: 8'd128,
+      centre_tc: 6'd6,
+      centre_td: 6'd4
   };
 
   // Settings of one accumulation window, taken at its first beat
@@ -194,10 +202,16 @@ package cpr_eq_pkg;
   } window_result_t;
 
   // Monitor report of one window, from the tap bank to the registers at the window's report beat
+  typedef logic signed [CentroidWidth-1:0] centroid_t;
+
   typedef struct packed {
     logic los;
     logic reload;
     logic reinit;
+    logic shift;  // the update moved a row
+    logic measured;  // the window was not frozen, so the centroids are its own
+    centroid_t centroid_x;
+    centroid_t centroid_y;
     logic [PowerWidth-1:0] error_power;
     angle_t omega;
   } report_t;

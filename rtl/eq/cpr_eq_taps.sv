@@ -277,6 +277,10 @@ module cpr_eq_taps #(
             los: result_i.los,
             reload: result_i.reload,
             reinit: result_i.reinit,
+            shift: 1'b0,
+            measured: 1'b0,
+            centroid_x: '0,
+            centroid_y: '0,
             error_power: result_i.error_power,
             omega: result_i.omega
         };
