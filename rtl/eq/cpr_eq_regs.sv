@@ -54,6 +54,7 @@ module cpr_eq_regs #(
   localparam word_t WordLos = word_t'('h028 >> 2);
   localparam word_t WordFloor = word_t'('h02c >> 2);
   localparam word_t WordRho = word_t'('h030 >> 2);
+  localparam word_t WordCentre = word_t'('h034 >> 2);
   localparam word_t WordTapIndex = word_t'('h040 >> 2);
   localparam word_t WordTapRe = word_t'('h044 >> 2);
   localparam word_t WordTapIm = word_t'('h048 >> 2);
@@ -65,12 +66,15 @@ module cpr_eq_regs #(
   localparam word_t WordReloadCount = word_t'('h064 >> 2);
   localparam word_t WordOmega = word_t'('h068 >> 2);
   localparam word_t WordWindowCount = word_t'('h06c >> 2);
+  localparam word_t WordShiftCount = word_t'('h070 >> 2);
+  localparam word_t WordCentroid = word_t'('h074 >> 2);
 
   // Field positions
   localparam int unsigned CtrlModeLow = 0;
   localparam int unsigned CtrlQam16 = 2;
   localparam int unsigned CtrlFreeze = 3;
   localparam int unsigned CtrlXyAlign = 4;
+  localparam int unsigned CtrlCentre = 5;
   localparam int unsigned CommandTapReset = 0;
   localparam int unsigned CommandClear = 1;
   localparam int unsigned R2QpskLow = 0;
@@ -87,6 +91,10 @@ module cpr_eq_regs #(
   localparam int unsigned TrackCmaShiftLow = 8;
   localparam int unsigned RingInnerLow = 0;
   localparam int unsigned RingOuterLow = 16;
+  localparam int unsigned CentreTcLow = 0;
+  localparam int unsigned CentreTdLow = 8;
+  localparam int unsigned CentroidXLow = 0;
+  localparam int unsigned CentroidYLow = 16;
   localparam int unsigned StatusModeLow = 0;
   localparam int unsigned StatusDd = 2;
   localparam int unsigned StatusFrozen = 3;
@@ -122,7 +130,10 @@ module cpr_eq_regs #(
   count_t degen_count_q;
   count_t los_count_q;
   count_t reload_count_q;
+  count_t shift_count_q;
   logic [31:0] window_count_q;
+  centroid_t centroid_x_q;
+  centroid_t centroid_y_q;
 
   // Ready after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -144,13 +155,13 @@ module cpr_eq_regs #(
     read_only = 1'b0;
     unique case (word)
       WordId, WordStatus, WordBeatCount, WordErrorPower, WordDegenCount, WordLosCount,
-          WordReloadCount, WordOmega, WordWindowCount: begin
+          WordReloadCount, WordOmega, WordWindowCount, WordShiftCount, WordCentroid: begin
         mapped = 1'b1;
         read_only = 1'b1;
       end
       WordCtrl, WordCommand, WordR2, WordDdLevel, WordStep, WordWindow, WordTrack,
-          WordTrackThreshold, WordRing, WordLos, WordFloor, WordRho, WordTapIndex, WordTapRe,
-          WordTapIm: begin
+          WordTrackThreshold, WordRing, WordLos, WordFloor, WordRho, WordCentre, WordTapIndex,
+          WordTapRe, WordTapIm: begin
         mapped = 1'b1;
       end
       default: begin
@@ -191,6 +202,7 @@ module cpr_eq_regs #(
         read_data[CtrlQam16] = settings_q.mod_16qam;
         read_data[CtrlFreeze] = settings_q.freeze;
         read_data[CtrlXyAlign] = settings_q.xy_align;
+        read_data[CtrlCentre] = settings_q.centre;
       end
       WordR2: begin
         read_data[R2QpskLow+:16]  = settings_q.r2_qpsk;
@@ -229,6 +241,10 @@ module cpr_eq_regs #(
       end
       WordRho: begin
         read_data[7:0] = settings_q.rho;
+      end
+      WordCentre: begin
+        read_data[CentreTcLow+:CentreLimitWidth] = settings_q.centre_tc;
+        read_data[CentreTdLow+:CentreLimitWidth] = settings_q.centre_td;
       end
       WordTapIndex: begin
         read_data[TapIndexFieldWidth-1:0] = tap_index_q;
@@ -272,6 +288,13 @@ module cpr_eq_regs #(
       WordWindowCount: begin
         read_data = window_count_q;
       end
+      WordShiftCount: begin
+        read_data[CountWidth-1:0] = shift_count_q;
+      end
+      WordCentroid: begin
+        read_data[CentroidXLow+:CentroidWidth] = centroid_x_q;
+        read_data[CentroidYLow+:CentroidWidth] = centroid_y_q;
+      end
       default: begin
         read_data = '0;
       end
@@ -299,6 +322,7 @@ module cpr_eq_regs #(
           settings_d.mod_16qam = write_data[CtrlQam16];
           settings_d.freeze = write_data[CtrlFreeze];
           settings_d.xy_align = write_data[CtrlXyAlign];
+          settings_d.centre = write_data[CtrlCentre];
         end
         WordR2: begin
           settings_d.r2_qpsk  = write_data[R2QpskLow+:16];
@@ -337,6 +361,10 @@ module cpr_eq_regs #(
         end
         WordRho: begin
           settings_d.rho = write_data[7:0];
+        end
+        WordCentre: begin
+          settings_d.centre_tc = write_data[CentreTcLow+:CentreLimitWidth];
+          settings_d.centre_td = write_data[CentreTdLow+:CentreLimitWidth];
         end
         default: begin
           settings_d = settings_q;
@@ -389,17 +417,30 @@ module cpr_eq_regs #(
     end
   end
 
+  // A frozen window measures nothing, so its report leaves the centroids alone
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      centroid_x_q <= '0;
+      centroid_y_q <= '0;
+    end else if (report_valid_i && report_i.measured) begin
+      centroid_x_q <= report_i.centroid_x;
+      centroid_y_q <= report_i.centroid_y;
+    end
+  end
+
   // CLEAR in the cycle of a report clears first, and the report then counts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       degen_count_q <= '0;
       los_count_q <= '0;
       reload_count_q <= '0;
+      shift_count_q <= '0;
       window_count_q <= '0;
     end else if (clear || report_valid_i) begin
       degen_count_q <= count_event(clear ? '0 : degen_count_q, report_valid_i && report_i.reinit);
       los_count_q <= count_event(clear ? '0 : los_count_q, report_valid_i && report_i.los);
       reload_count_q <= count_event(clear ? '0 : reload_count_q, report_valid_i && report_i.reload);
+      shift_count_q <= count_event(clear ? '0 : shift_count_q, report_valid_i && report_i.shift);
       window_count_q <= (clear ? '0 : window_count_q) + 32'(report_valid_i);
     end
   end
@@ -447,6 +488,8 @@ module cpr_eq_regs #(
       los_count_q
   ) && reload_count_q >= $past(
       reload_count_q
+  ) && shift_count_q >= $past(
+      shift_count_q
   ));
   a_monitors_stable_without_report :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !report_valid_i |=> $stable(
@@ -455,6 +498,28 @@ module cpr_eq_regs #(
       error_power_q
   ) && $stable(
       omega_q
+  ));
+  a_shift_count_steps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear |=> shift_count_q == $past(
+      count_event(shift_count_q, report_valid_i && report_i.shift)
+  ));
+  a_clear_empties_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear |=> shift_count_q <= 1 && degen_count_q <= 1 && los_count_q <= 1 && reload_count_q <= 1 &&
+      window_count_q <= 1);
+  a_centroid_loads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      report_valid_i && report_i.measured |=> centroid_x_q == $past(
+      report_i.centroid_x
+  ) && centroid_y_q == $past(
+      report_i.centroid_y
+  ));
+  a_centroid_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(report_valid_i && report_i.measured) |=> $stable(
+      centroid_x_q
+  ) && $stable(
+      centroid_y_q
   ));
 `endif
 

@@ -13,6 +13,7 @@ module tb_cpr_eq_regs;
   localparam int unsigned RandomCycles = 60000;
   localparam int unsigned SaturationReports = 65540;
   localparam int unsigned Words = 32;
+  localparam int unsigned MappedCount = 27;
 
   typedef cpr_eq_beat_pkg::apb_req_t apb_req_t;
   typedef cpr_eq_beat_pkg::apb_resp_t apb_resp_t;
@@ -39,6 +40,7 @@ module tb_cpr_eq_regs;
   localparam int unsigned OffLos = 'h028;
   localparam int unsigned OffFloor = 'h02c;
   localparam int unsigned OffRho = 'h030;
+  localparam int unsigned OffCentre = 'h034;
   localparam int unsigned OffTapIndex = 'h040;
   localparam int unsigned OffTapRe = 'h044;
   localparam int unsigned OffTapIm = 'h048;
@@ -50,8 +52,10 @@ module tb_cpr_eq_regs;
   localparam int unsigned OffReloadCount = 'h064;
   localparam int unsigned OffOmega = 'h068;
   localparam int unsigned OffWindowCount = 'h06c;
+  localparam int unsigned OffShiftCount = 'h070;
+  localparam int unsigned OffCentroid = 'h074;
 
-  localparam int unsigned Mapped[24] = '{
+  localparam int unsigned Mapped[MappedCount] = '{
       OffId,
       OffCtrl,
       OffCommand,
@@ -65,6 +69,7 @@ module tb_cpr_eq_regs;
       OffLos,
       OffFloor,
       OffRho,
+      OffCentre,
       OffTapIndex,
       OffTapRe,
       OffTapIm,
@@ -75,7 +80,9 @@ module tb_cpr_eq_regs;
       OffLosCount,
       OffReloadCount,
       OffOmega,
-      OffWindowCount
+      OffWindowCount,
+      OffShiftCount,
+      OffCentroid
   };
 
   logic clk = 1'b0;
@@ -137,15 +144,17 @@ module tb_cpr_eq_regs;
   logic [31:0] los_count_q;
   logic [31:0] reload_q;
   logic [31:0] windows_q;
+  logic [31:0] shift_q;
+  logic [31:0] centroid_q;
 
   function automatic kind_e kind_of(int unsigned offset);
     case (offset)
       OffId, OffStatus, OffBeatCount, OffErrorPower, OffDegenCount, OffLosCount, OffReloadCount,
-          OffOmega, OffWindowCount:
+          OffOmega, OffWindowCount, OffShiftCount, OffCentroid:
       return KindRo;
       OffCommand: return KindWo;
       OffCtrl, OffR2, OffDdLevel, OffStep, OffWindow, OffTrack, OffTrackThreshold, OffRing, OffLos,
-          OffFloor, OffRho, OffTapIndex, OffTapRe, OffTapIm:
+          OffFloor, OffRho, OffCentre, OffTapIndex, OffTapRe, OffTapIm:
       return KindRw;
       default: return KindNone;
     endcase
@@ -154,7 +163,7 @@ module tb_cpr_eq_regs;
   // Writable bits of the stored registers
   function automatic logic [31:0] writable(int unsigned offset);
     case (offset)
-      OffCtrl: return 32'h0000_001f;
+      OffCtrl: return 32'h0000_003f;
       OffR2: return 32'hffff_ffff;
       OffDdLevel: return 32'h0000_ffff;
       OffStep: return 32'h0f1f_1f1f;
@@ -163,6 +172,7 @@ module tb_cpr_eq_regs;
       OffTrackThreshold, OffLos, OffFloor: return 32'h000f_ffff;
       OffRing: return 32'hffff_ffff;
       OffRho: return 32'h0000_00ff;
+      OffCentre: return 32'h0000_3f3f;
       OffTapIndex: return 32'h0000_007f;
       default: return 32'h0;
     endcase
@@ -170,7 +180,7 @@ module tb_cpr_eq_regs;
 
   function automatic logic [31:0] reset_value(int unsigned offset);
     case (offset)
-      OffCtrl: return 32'h10;
+      OffCtrl: return 32'h30;
       OffR2: return (32'd2970 << 16) | 32'd4050;
       OffDdLevel: return (32'd15 << 8) | 32'd45;
       OffStep: return (32'd2 << 24) | (32'd3 << 8) | 32'd3;
@@ -181,6 +191,7 @@ module tb_cpr_eq_regs;
       OffLos: return 32'd16;
       OffFloor: return 32'd64;
       OffRho: return 32'd128;
+      OffCentre: return (32'd4 << 8) | 32'd6;
       default: return 32'h0;
     endcase
   endfunction
@@ -197,6 +208,8 @@ module tb_cpr_eq_regs;
     los_count_q = '0;
     reload_q = '0;
     windows_q = '0;
+    shift_q = '0;
+    centroid_q = '0;
   endtask
 
   // Settings as the field table places them
@@ -208,6 +221,7 @@ module tb_cpr_eq_regs;
     s.mod_16qam = v[2];
     s.freeze = v[3];
     s.xy_align = v[4];
+    s.centre = v[5];
     v = words[OffR2/4];
     s.r2_qpsk = v[15:0];
     s.r2_16qam = v[31:16];
@@ -232,6 +246,9 @@ module tb_cpr_eq_regs;
     s.los_threshold = words[OffLos/4][19:0];
     s.floor_threshold = words[OffFloor/4][19:0];
     s.rho = words[OffRho/4][7:0];
+    v = words[OffCentre/4];
+    s.centre_tc = v[5:0];
+    s.centre_td = v[13:8];
     return s;
   endfunction
 
@@ -256,6 +273,8 @@ module tb_cpr_eq_regs;
       OffReloadCount: return reload_q;
       OffOmega: return omega_q;
       OffWindowCount: return windows_q;
+      OffShiftCount: return shift_q;
+      OffCentroid: return centroid_q;
       default: return kind_of(offset) == KindRw ? word_q[offset/4] : '0;
     endcase
   endfunction
@@ -271,10 +290,13 @@ module tb_cpr_eq_regs;
   int unsigned unmapped_errors = 0;
   int unsigned read_only_errors = 0;
   int unsigned clear_with_report = 0;
+  int unsigned centroid_loads = 0;
+  int unsigned centroid_holds = 0;
   int unsigned strobe_partial = 0;
   int unsigned resets = 0;
   logic [31:0] last_read;
   logic last_error;
+  logic last_pslverr;
 
   task automatic fail(input string message);
     errors++;
@@ -390,7 +412,7 @@ module tb_cpr_eq_regs;
         end
         strobe_partial += int'(taken && apb_req.pstrb != 4'hf && apb_req.pstrb != 4'h0);
         clear_with_report += int'(clear && report_valid && (report.los || report.reload ||
-                                                             report.reinit));
+                                                             report.reinit || report.shift));
         last_read  = model_read(offset);
         last_error = error;
       end
@@ -402,6 +424,7 @@ module tb_cpr_eq_regs;
         los_count_q = '0;
         reload_q = '0;
         windows_q = '0;
+        shift_q = '0;
       end
       if (report_valid) begin
         los_q = report.los;
@@ -411,6 +434,13 @@ module tb_cpr_eq_regs;
         los_count_q = 32'(bump(los_count_q, report.los));
         reload_q = 32'(bump(reload_q, report.reload));
         windows_q = windows_q + 1;
+        shift_q = 32'(bump(shift_q, report.shift));
+        if (report.measured) begin
+          centroid_q = {report.centroid_y, report.centroid_x};
+          centroid_loads++;
+        end else begin
+          centroid_holds++;
+        end
       end
       ready_q = 1'b1;
     end
@@ -445,7 +475,7 @@ module tb_cpr_eq_regs;
     int unsigned pick;
     pick = $urandom % 100;
     if (pick < 75) begin
-      return Mapped[$urandom%24] | ($urandom % 4);
+      return Mapped[$urandom%MappedCount] | ($urandom % 4);
     end else if (pick < 95) begin
       return $urandom % 'h80;
     end
@@ -480,6 +510,7 @@ module tb_cpr_eq_regs;
     apb_req.penable = 1'b1;
     @(posedge clk);
     while (!apb_resp.pready) @(posedge clk);
+    last_pslverr = apb_resp.pslverr;
     @(negedge clk);
     apb_req.psel = 1'b0;
     apb_req.penable = 1'b0;
@@ -501,6 +532,24 @@ module tb_cpr_eq_regs;
     logic [31:0] data;
     apb_read(offset, data);
     if (data !== value) fail($sformatf("%s: 0x%08h, expected 0x%08h", what, data, value));
+  endtask
+
+  task automatic expect_write_error(input int unsigned offset, input string what);
+    logic [31:0] held;
+    apb_read(offset, held);
+    apb(offset, 1'b1, ~held, 4'hf);
+    if (last_pslverr !== 1'b1) fail($sformatf("%s: write answered without PSLVERR", what));
+    expect_read(offset, held, what);
+  endtask
+
+  task automatic send_report(input logic shift, input logic measured, input logic [31:0] centroids);
+    @(negedge clk);
+    draw_sideband(100, 0, 0);
+    report.shift = shift;
+    report.measured = measured;
+    {report.centroid_y, report.centroid_x} = centroids;
+    @(negedge clk);
+    report_valid = 1'b0;
   endtask
 
   task automatic quiet_sideband();
@@ -549,16 +598,19 @@ module tb_cpr_eq_regs;
     apb_req = '0;
 
     // Reset values of every register
-    for (int unsigned i = 0; i < 24; i++) begin
+    for (int unsigned i = 0; i < MappedCount; i++) begin
       apb_read(Mapped[i], data);
     end
-    expect_read(OffCtrl, 32'h10, "CTRL reset");
+    expect_read(OffCtrl, 32'h30, "CTRL reset");
+    expect_read(OffCentre, 32'h0406, "CENTRE reset");
+    expect_read(OffShiftCount, 32'h0, "SHIFT_COUNT reset");
+    expect_read(OffCentroid, 32'h0, "CENTROID reset");
     expect_read(OffR2, 32'h0b9a_0fd2, "R2 reset");
     expect_read(OffStep, 32'h0200_0303, "STEP reset");
     expect_read(OffRing, 32'h0c1c_044c, "RING reset");
 
     // Every register with every strobe pattern
-    for (int unsigned i = 0; i < 24; i++) begin
+    for (int unsigned i = 0; i < MappedCount; i++) begin
       for (int unsigned s = 0; s < 16; s++) begin
         apb(Mapped[i], 1'b1, $urandom(), 4'(s));
         apb_read(Mapped[i], data);
@@ -577,6 +629,41 @@ module tb_cpr_eq_regs;
     apb('hffc, 1'b0, 0, 0);
     apb('h800 | OffCtrl, 1'b1, 0, 4'hf);
 
+    // CENTRE reads back as written, limits below one tap included, and CTRL.CENTRE on its own
+    apb_write(OffCentre, 32'hffff_ffff);
+    expect_read(OffCentre, 32'h3f3f, "CENTRE all ones");
+    for (int unsigned limit = 0; limit < 8; limit++) begin
+      apb_write(OffCentre, 32'((limit << 8) | (7 - limit)));
+      expect_read(OffCentre, 32'((limit << 8) | (7 - limit)), "CENTRE small limits");
+      if (settings.centre_tc !== 6'(7 - limit) || settings.centre_td !== 6'(limit))
+        fail("CENTRE limits not passed on as written");
+    end
+    apb(OffCentre, 1'b1, 32'h0000_2a15, 4'h2);
+    expect_read(OffCentre, 32'h2a00, "CENTRE with the TD strobe alone");
+    apb_write(OffCtrl, 32'h20);
+    expect_read(OffCtrl, 32'h20, "CTRL.CENTRE alone");
+    if (settings.centre !== 1'b1 || settings.xy_align !== 1'b0) fail("CTRL.CENTRE not passed on");
+    apb_write(OffCtrl, 32'h1f);
+    if (settings.centre !== 1'b0) fail("CTRL.CENTRE not cleared");
+
+    // Writes to the new monitors are refused and change nothing
+    send_report(1'b1, 1'b1, 32'h8001_7fff);
+    expect_read(OffShiftCount, 32'h1, "SHIFT_COUNT after one move");
+    expect_read(OffCentroid, 32'h8001_7fff, "CENTROID loaded");
+    expect_write_error(OffShiftCount, "SHIFT_COUNT write");
+    expect_write_error(OffCentroid, "CENTROID write");
+
+    // CENTROID holds on a report of a frozen window, and CLEAR leaves it
+    send_report(1'b0, 1'b0, 32'h1234_5678);
+    expect_read(OffCentroid, 32'h8001_7fff, "CENTROID after a report with measured low");
+    send_report(1'b1, 1'b1, 32'hff00_0100);
+    expect_read(OffCentroid, 32'hff00_0100, "CENTROID after a measured report");
+    expect_read(OffShiftCount, 32'h2, "SHIFT_COUNT after two moves");
+    apb_write(OffCommand, 32'h2);
+    expect_read(OffCentroid, 32'hff00_0100, "CENTROID after CLEAR");
+    expect_read(OffShiftCount, 32'h0, "SHIFT_COUNT after CLEAR");
+    apb_write(OffCtrl, 32'h30);
+
     // Tap writes refused by freeze, by pending and by index, and taken
     apb_write(OffCtrl, 32'h18);
     for (int unsigned index = 0; index < 128; index += (index < TapCount + 4) ? 1 : 7) begin
@@ -594,13 +681,14 @@ module tb_cpr_eq_regs;
     quiet_sideband();
 
     // CLEAR in the cycle of a report
-    for (int unsigned round = 0; round < 8; round++) begin
+    for (int unsigned round = 0; round < 16; round++) begin
       repeat (3) begin
         @(negedge clk);
         draw_sideband(100, 0, 0);
         report.los = 1'b1;
         report.reload = 1'b1;
         report.reinit = 1'b1;
+        report.shift = 1'b1;
         @(negedge clk);
         report_valid = 1'b0;
       end
@@ -615,12 +703,14 @@ module tb_cpr_eq_regs;
       report.los = round[0];
       report.reload = round[1];
       report.reinit = round[2];
+      report.shift = round[3];
       @(negedge clk);
       apb_req = '0;
       report_valid = 1'b0;
       expect_read(OffLosCount, 32'(round[0]), "LOS_COUNT after CLEAR with a report");
       expect_read(OffReloadCount, 32'(round[1]), "RELOAD_COUNT after CLEAR with a report");
       expect_read(OffDegenCount, 32'(round[2]), "DEGEN_COUNT after CLEAR with a report");
+      expect_read(OffShiftCount, 32'(round[3]), "SHIFT_COUNT after CLEAR with a report");
       expect_read(OffWindowCount, 32'd1, "WINDOW_COUNT after CLEAR with a report");
     end
 
@@ -638,14 +728,17 @@ module tb_cpr_eq_regs;
     report.los = 1'b1;
     report.reload = 1'b1;
     report.reinit = 1'b1;
+    report.shift = 1'b1;
     repeat (SaturationReports) @(negedge clk);
     report_valid = 1'b0;
     expect_read(OffLosCount, 32'hffff, "LOS_COUNT saturated");
     expect_read(OffReloadCount, 32'hffff, "RELOAD_COUNT saturated");
     expect_read(OffDegenCount, 32'hffff, "DEGEN_COUNT saturated");
+    expect_read(OffShiftCount, 32'hffff, "SHIFT_COUNT saturated");
     expect_read(OffWindowCount, 32'(SaturationReports + 2), "WINDOW_COUNT past 2^16");
     apb_write(OffCommand, 32'h2);
     expect_read(OffLosCount, 32'h0, "LOS_COUNT cleared");
+    expect_read(OffShiftCount, 32'h0, "SHIFT_COUNT cleared");
     expect_read(OffWindowCount, 32'h0, "WINDOW_COUNT cleared");
 
     // Random traffic, with resets in the middle of transfers
@@ -682,7 +775,8 @@ module tb_cpr_eq_regs;
              tap_taken, refused_freeze, refused_pending, refused_index);
     $display("unmapped %0d, read-only writes %0d, partial strobes %0d, CLEAR with report %0d",
              unmapped_errors, read_only_errors, strobe_partial, clear_with_report);
-    for (int unsigned i = 0; i < 24; i++) begin
+    $display("reports that loaded CENTROID %0d, that left it %0d", centroid_loads, centroid_holds);
+    for (int unsigned i = 0; i < MappedCount; i++) begin
       if (reads[Mapped[i]/4] < 20 || writes[Mapped[i]/4] < 20) begin
         fail($sformatf(
              "register 0x%03h seen in %0d reads and %0d writes",
@@ -694,7 +788,7 @@ module tb_cpr_eq_regs;
     end
     if (tap_taken < 100 || refused_freeze < 100 || refused_pending < 100 || refused_index < 100 ||
         unmapped_errors < 100 || read_only_errors < 100 || strobe_partial < 100 ||
-        clear_with_report < 8 || resets < 5) begin
+        clear_with_report < 8 || resets < 5 || centroid_loads < 100 || centroid_holds < 100) begin
       fail("too little traffic of some kind");
     end
     if (errors == 0) begin
