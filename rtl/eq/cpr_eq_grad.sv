@@ -23,6 +23,7 @@ module cpr_eq_grad #(
     input cpr_eq_pkg::cplx8_t [2*cpr_eq_pkg::subset_pairs(CFG.lanes)-1:0] out_y_i,
     input cpr_eq_pkg::angle_t theta_diff_i,
     input cpr_eq_pkg::angle_t omega_i,
+    input logic moved_i,
     output logic result_valid_o,
     output cpr_eq_pkg::window_result_t result_o,
     output cpr_eq_pkg::cplx_grad_t [cpr_eq_pkg::Filters-1:0][CFG.taps-1:0] grad_o
@@ -565,6 +566,8 @@ module cpr_eq_grad #(
     end
   end
 
+  // The next window skips the degeneracy test after a reinitialization, and after a row move, which the tap
+  // bank reports some cycles after the result. A move pulse in the cycle of a result still sets the flag.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
@@ -580,7 +583,9 @@ module cpr_eq_grad #(
         result_q.dtheta <= dtheta_q;
         result_q.error_power <= error_power_q;
         result_q.omega <= omega_q;
-        reinit_last_q <= reinit;
+        reinit_last_q <= reinit || moved_i;
+      end else if (moved_i) begin
+        reinit_last_q <= 1'b1;
       end
     end
   end
@@ -674,6 +679,15 @@ module cpr_eq_grad #(
   a_limit_parts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    weighed_q |-> over_limit == over_limit_whole && rho_q == window_result_q.settings.rho);
+  // A move follows a window whose update stepped with centring on, and reaches us before the next decision
+  a_moved_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) moved_i |=> !moved_i);
+  a_moved_after_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   moved_i |-> result_q.window.settings.centre && !result_q.window.settings.freeze &&
+                   !result_q.los && !result_q.reload && !result_q.reinit);
+  a_moved_before_next_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) moved_i |-> !(advance_i && weighed_q));
   a_dtheta_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    advance_i && window_done_q |->

@@ -51,6 +51,13 @@ def power(a):
     return a[0] * a[0] + a[1] * a[1]
 
 
+def quarter_turn(a, quarters):
+    """a times j^quarters"""
+    for _ in range(quarters % 4):
+        a = (-a[1], a[0])
+    return a
+
+
 # Model
 
 
@@ -58,21 +65,58 @@ class Window:
 
     def __init__(self, window_log, settings):
         self.window_log = window_log
-        self.settings = settings  # dd, mode, freeze, los, floor, rho
+        self.settings = settings  # dd, mode, freeze, los, floor, rho, centre
         self.beats = []
+        self.moved = 0  # the tap bank reports a row move after this window's result
 
 
-def window_result(window, lanes, taps, previous_reinit):
-    """Sums and decisions of one window, as the design document's correlator section defines them."""
+def output_sums(beats, lanes):
+    """P_X, P_Y and the three lag correlations of the output symbols, before scaling."""
+    subset = 2 * (lanes // SUBSET_SPACING)
+    power_x = 0
+    power_y = 0
+    corr = {"0": [0, 0], "+": [0, 0], "-": [0, 0]}
+    for beat in beats:
+        for j in range(subset):
+            power_x += power(beat["out_x"][j])
+            power_y += power(beat["out_y"][j])
+            term = cmul_conj(beat["out_x"][j], beat["out_y"][j])
+            corr["0"][0] += term[0]
+            corr["0"][1] += term[1]
+        for i in range(subset // 2):
+            term = cmul_conj(beat["out_x"][2 * i + 1], beat["out_y"][2 * i])
+            corr["+"][0] += term[0]
+            corr["+"][1] += term[1]
+            term = cmul_conj(beat["out_x"][2 * i], beat["out_y"][2 * i + 1])
+            corr["-"][0] += term[0]
+            corr["-"][1] += term[1]
+    return power_x, power_y, corr
+
+
+def degeneracy_margins(power_x, power_y, corr, g, rho):
+    """256 |c|^2 - RHO (P_X >> g)(P_Y >> g) per lag, so a lag is degenerate when its margin is positive."""
+    mean_x = power_x >> g
+    mean_y = power_y >> g
+    margins = {}
+    for lag, value in corr.items():
+        # the lag sums have one term a pair, the powers two
+        scale = 1 if lag == "0" else 2
+        c = ((scale * value[0]) >> g, (scale * value[1]) >> g)
+        margins[lag] = 256 * power(c) - rho * mean_x * mean_y
+    return margins
+
+
+def window_result(window, lanes, taps, previous):
+    """Sums and decisions of one window, as the design document's correlator section defines them.
+
+    previous holds the reinit and moved flags of the window before, either of which skips the degeneracy test.
+    """
     subset = 2 * (lanes // SUBSET_SPACING)
     history = taps - 2
     g = window.window_log
     grad = [[[0, 0] for _ in range(taps)] for _ in range(FILTERS)]
     error_power = 0
     input_power = 0
-    power_x = 0
-    power_y = 0
-    corr = {"0": [0, 0], "+": [0, 0], "-": [0, 0]}
     delta = 0
     omega = 0
     for beat in window.beats:
@@ -90,20 +134,9 @@ def window_result(window, lanes, taps, previous_reinit):
                     grad[f][k][1] += term[1]
             error_power += power(beat["error_x"][j]) + power(beat["error_y"][j])
             input_power += power(beat["x"][2 * n + 1 + history]) + power(beat["y"][2 * n + 1 + history])
-            power_x += power(beat["out_x"][j])
-            power_y += power(beat["out_y"][j])
-            term = cmul_conj(beat["out_x"][j], beat["out_y"][j])
-            corr["0"][0] += term[0]
-            corr["0"][1] += term[1]
-        for i in range(subset // 2):
-            term = cmul_conj(beat["out_x"][2 * i + 1], beat["out_y"][2 * i])
-            corr["+"][0] += term[0]
-            corr["+"][1] += term[1]
-            term = cmul_conj(beat["out_x"][2 * i], beat["out_y"][2 * i + 1])
-            corr["-"][0] += term[0]
-            corr["-"][1] += term[1]
         delta += beat["delta"]
         omega = beat["omega"]
+    power_x, power_y, corr = output_sums(window.beats, lanes)
 
     s = window.settings
     mean_in = input_power >> g
@@ -111,19 +144,19 @@ def window_result(window, lanes, taps, previous_reinit):
     mean_y = power_y >> g
     los = mean_in < s["los"]
     low = s["mode"] in (MODE_CMA, MODE_AUTO) and (mean_x < s["floor"] or mean_y < s["floor"])
-    degenerate = False
-    if not s["dd"] and s["rho"] != 0:
-        for lag, value in corr.items():
-            # the lag sums have one term a pair, the powers two
-            scale = 1 if lag == "0" else 2
-            c = ((scale * value[0]) >> g, (scale * value[1]) >> g)
-            if 256 * power(c) > s["rho"] * mean_x * mean_y:
-                degenerate = True
-    skipped = degenerate and previous_reinit
-    degenerate = degenerate and not previous_reinit
+    margins = degeneracy_margins(power_x, power_y, corr, g, s["rho"])
+    degenerate = not s["dd"] and s["rho"] != 0 and max(margins.values()) > 0
+    previous_skip = previous["reinit"] or previous["moved"]
+    skipped = degenerate and previous_skip
+    degenerate = degenerate and not previous_skip
     frozen = s["freeze"]
     result = {
         "skipped": int(skipped and not frozen),
+        "skipped_move": int(skipped and not frozen and previous["moved"] and not previous["reinit"]),
+        # the compare was reached and decided the window
+        "tested": int(not frozen and not los and not low and not s["dd"] and s["rho"] != 0 and
+                      not previous_skip),
+        "margins": margins,
         "los": int(los),
         "reload": int(not frozen and not los and low),
         "reinit": int(not frozen and not los and not low and degenerate),
@@ -192,14 +225,97 @@ def random_beat(rng, lanes, taps, kind, turn):
     return beat
 
 
+# Exact equality of the degeneracy compare
+
+EQUAL_RHO = 128
+EQUAL_LAGS = {"equal_0": "0", "equal_plus": "+", "equal_minus": "-",
+              "above_0": "0", "above_plus": "+", "above_minus": "-"}
+
+
+def equality_pairs(lag, pairs, a):
+    """Outputs (x0, x1, y0, y1) of every pair whose sums give 256 |c|^2 = 128 (P_X >> g)(P_Y >> g) at the lag.
+
+    The signs of the pairs cancel the other two lags. For lag 0, pairs alternate between two kinds and
+    C_0 = P a^2 (1 - j) against P_X = P_Y = 2 P a^2. For lags + and -, groups of eight pairs take every sign
+    combination of the two samples outside the lag, half with the lagged Y sample real and half with it
+    imaginary, so that each group adds 4 a^2 (1 - j) to the lag sum against 16 a^2 to each power.
+    """
+    out = []
+    if lag == "0":
+        for i in range(pairs):
+            sign = 1 if i % 2 == 0 else -1
+            out.append(((a, 0), (sign * a, 0), (a, 0), (0, sign * a)))
+        return out
+    for i in range(pairs):
+        first = 1 if (i % 4) in (0, 1) else -1
+        second = 1 if (i % 4) in (0, 2) else -1
+        lagged = (a, 0) if (i % 8) < 4 else (0, a)
+        if lag == "+":
+            # C_+ = x1 conj y0
+            out.append(((first * a, 0), (a, 0), lagged, (second * a, 0)))
+        else:
+            # C_- = x0 conj y1
+            out.append(((a, 0), (first * a, 0), (second * a, 0), lagged))
+    return out
+
+
+def equality_outputs(rng, beats, lanes, lag, a, conjugate):
+    """Writes the equality outputs into every beat, with the pairs shuffled and turned per beat."""
+    pairs = lanes // SUBSET_SPACING
+    base = equality_pairs(lag, pairs, a)
+    for beat in beats:
+        order = list(range(pairs))
+        rng.shuffle(order)
+        # one quarter turn of both polarizations leaves every x conj y and every power as it was
+        quarters = rng.randrange(4)
+        out_x = []
+        out_y = []
+        for i in order:
+            x0, x1, y0, y1 = (quarter_turn(value, quarters) for value in base[i])
+            if conjugate:
+                x0, x1, y0, y1 = ((v[0], -v[1]) for v in (x0, x1, y0, y1))
+            out_x += [x0, x1]
+            out_y += [y0, y1]
+        beat["out_x"] = out_x
+        beat["out_y"] = out_y
+
+
+def nudge_above(rng, window, lanes, lag):
+    """Moves one output sample of one beat by one LSB so that the window is degenerate by the least margin."""
+    beat = window.beats[rng.randrange(len(window.beats))]
+    subset = 2 * (lanes // SUBSET_SPACING)
+    best = None
+    for key in ("out_x", "out_y"):
+        for j in range(subset):
+            for part in (0, 1):
+                for step in (-1, 1):
+                    old = beat[key][j]
+                    new = list(old)
+                    new[part] += step
+                    beat[key][j] = tuple(new)
+                    margins = degeneracy_margins(*output_sums(window.beats, lanes), window.window_log,
+                                                 EQUAL_RHO)
+                    beat[key][j] = old
+                    top = max(margins.values())
+                    if top > 0 and (best is None or top < best[0]):
+                        best = (top, key, j, tuple(new))
+    if best is None:
+        raise SystemExit(f"no one-LSB change puts the lag {lag} window above the limit")
+    _, key, j, new = best
+    beat[key][j] = new
+
+
 def random_settings(rng, kind):
     mode = rng.choice([MODE_CMA, MODE_DD, MODE_AUTO, MODE_DD3])
-    if kind.startswith("degen") or kind.startswith("low"):
+    forced_cma = kind.startswith("degen") or kind in EQUAL_LAGS
+    if forced_cma or kind.startswith("low"):
         mode = rng.choice([MODE_CMA, MODE_AUTO])
+    if kind == "dd_below":
+        mode = rng.choice([MODE_DD, MODE_DD3])
     if mode == MODE_CMA:
         dd = 0
     elif mode == MODE_AUTO:
-        dd = 0 if kind.startswith("degen") else rng.randint(0, 1)
+        dd = 0 if forced_cma else rng.randint(0, 1)
     else:
         dd = 1
     return {
@@ -209,21 +325,28 @@ def random_settings(rng, kind):
         "los": rng.choice([0, 16, rng.randrange(1 << THRESHOLD_WIDTH)]),
         "floor": rng.choice([0, 64, rng.randrange(1 << THRESHOLD_WIDTH)]),
         "rho": rng.choice([0, 128, rng.randrange(1 << RHO_WIDTH)]),
+        "centre": rng.randint(0, 1),
     }
 
 
-def place_thresholds(rng, window, kind, lanes, taps, previous_reinit, force=False):
+def place_thresholds(rng, window, kind, lanes, taps, previous, force=False):
     """Moves the window's thresholds onto the edge of its decisions."""
     s = window.settings
-    probe = window_result(window, lanes, taps, previous_reinit)
+    probe = window_result(window, lanes, taps, previous)
     mean_in, mean_x, mean_y = probe["means"]
-    step = rng.choice([-1, 0, 1, 1])
+    # a forced window takes the decision that its kind names
+    step = 1 if force else rng.choice([-1, 0, 1, 1])
     if kind == "los":
         s["los"] = max(0, min((1 << THRESHOLD_WIDTH) - 1, mean_in + step))
         return
-    s["los"] = min(s["los"], mean_in) if rng.random() < 0.8 else s["los"]
+    s["los"] = min(s["los"], mean_in) if force or rng.random() < 0.8 else s["los"]
     if kind.startswith("low"):
         s["floor"] = max(0, min((1 << THRESHOLD_WIDTH) - 1, min(mean_x, mean_y) + step))
+        return
+    if kind == "dd_below":
+        # below the floor, which only CMA and AUTO heed
+        s["los"] = min(s["los"], mean_in)
+        s["floor"] = min((1 << THRESHOLD_WIDTH) - 1, min(mean_x, mean_y) + rng.randint(1, 1000))
         return
     if kind.startswith("degen"):
         s["los"] = min(s["los"], mean_in)
@@ -245,14 +368,32 @@ def place_thresholds(rng, window, kind, lanes, taps, previous_reinit, force=Fals
         s["rho"] = max(1, min(255, edge + (0 if force else rng.choice([0, 1]))))
 
 
+def steps(result, settings):
+    """The window's update steps the taps, so the tap bank may move a row."""
+    return not (settings["freeze"] or result["los"] or result["reload"] or result["reinit"])
+
+
 def build(rng, lanes, taps, count):
     kinds = ["random", "los", "low_x", "low_y", "degen_0", "degen_plus", "degen_minus"]
     windows = []
-    previous_reinit = False
+    previous = {"reinit": 0, "moved": 0}
     results = []
+    pairs = lanes // SUBSET_SPACING
+    assert pairs % 2 == 0, "the equality windows need an even number of pairs"
     # Degenerate runs first and now and then, so that the skip after a reinitialization shows
     runs = {0: "degen_0", 1: "degen_plus", 2: "degen_minus", 20: "degen_plus", 21: "degen_plus",
             22: "degen_minus", 23: "degen_0", 30: "degen_minus", 31: "degen_0", 32: "degen_0"}
+    # The compare at exact equality and one LSB above it at each lag, and the skip after a move. A window
+    # that must reach the compare follows one that neither reinitialized nor moved.
+    runs.update({39: "step", 40: "equal_0", 41: "above_0", 42: "step_moved", 43: "degen_0",
+                 44: "equal_plus", 45: "above_minus", 46: "step", 47: "equal_minus", 48: "above_plus",
+                 49: "step_moved", 50: "degen_plus", 51: "step_moved", 52: "degen_minus", 53: "degen_0"})
+    # Neighbours whose modes disagree on the floor, so that a decision taken with the next window's
+    # settings shows
+    runs.update({54: "dd_below", 55: "low_x", 56: "dd_below", 57: "step"})
+    if pairs % 8 != 0:
+        # the lag + and - patterns need groups of eight pairs
+        runs.update({w: kind.split("_")[0] + "_0" for w, kind in runs.items() if kind in EQUAL_LAGS})
     for w in range(count):
         if w in runs:
             kind = runs[w]
@@ -271,8 +412,11 @@ def build(rng, lanes, taps, count):
         window = Window(window_log, random_settings(rng, kind))
         if (kind != "random" and rng.random() < 0.7) or w in runs:
             window.settings["freeze"] = 0
+        beat_kind = {"dd_below": "low_x"}.get(kind, kind)
+        if kind in EQUAL_LAGS or kind.startswith("step"):
+            beat_kind = "random"
         for _ in range(1 << window_log):
-            window.beats.append(random_beat(rng, lanes, taps, kind, turn))
+            window.beats.append(random_beat(rng, lanes, taps, beat_kind, turn))
         if w == 3:
             # The largest difference sum and power sums of the widest window
             extreme = rng.choice([-(1 << 15), (1 << 15) - 1])
@@ -281,10 +425,41 @@ def build(rng, lanes, taps, count):
                 beat["error_x"] = [(-128, -128)] * len(beat["error_x"])
                 beat["x"] = [(-128, -128)] * len(beat["x"])
                 beat["y"] = [(-128, -128)] * len(beat["y"])
-        if kind != "random" or rng.random() < 0.5:
-            place_thresholds(rng, window, kind, lanes, taps, previous_reinit, force=w in runs)
-        result = window_result(window, lanes, taps, previous_reinit)
-        previous_reinit = bool(result["reinit"])
+        s = window.settings
+        if kind in EQUAL_LAGS:
+            lag = EQUAL_LAGS[kind]
+            # Conjugated, the negative part of c turns positive, and then no change of one LSB gets above
+            above = kind.startswith("above")
+            equality_outputs(rng, window.beats, lanes, lag, rng.randint(12, 31),
+                             conjugate=not above and rng.random() < 0.5)
+            s["rho"] = EQUAL_RHO
+            margins = degeneracy_margins(*output_sums(window.beats, lanes), window_log, EQUAL_RHO)
+            assert margins[lag] == 0 and all(margins[other] < 0 for other in margins if other != lag), margins
+            if above:
+                nudge_above(rng, window, lanes, lag)
+            probe = window_result(window, lanes, taps, previous)
+            s["los"] = min(s["los"], probe["means"][0])
+            s["floor"] = min(s["floor"], probe["means"][1], probe["means"][2])
+        elif kind.startswith("step"):
+            # no LOS, no reload and the degeneracy test off, so the update steps
+            s.update({"los": 0, "floor": 0, "rho": 0, "centre": 1})
+        elif kind != "random" or rng.random() < 0.5:
+            place_thresholds(rng, window, kind, lanes, taps, previous, force=w in runs)
+        result = window_result(window, lanes, taps, previous)
+        if kind in EQUAL_LAGS:
+            assert result["tested"] and result["reinit"] == int(kind.startswith("above")), (w, kind, result)
+        if w in runs and kind.startswith("degen") and runs.get(w - 1) == "step_moved":
+            assert result["skipped_move"], (w, kind)
+        # A move follows only a window whose update steps with centring on, never before a window that must
+        # reach the compare
+        next_kind = runs.get(w + 1, "")
+        if kind == "step_moved":
+            window.moved = 1
+        elif (w not in runs and s["centre"] and steps(result, s) and next_kind not in EQUAL_LAGS and
+              rng.random() < 0.4):
+            window.moved = 1
+        result["edge"] = kind.split("_")[0] if kind in EQUAL_LAGS else ""
+        previous = {"reinit": result["reinit"], "moved": window.moved}
         windows.append(window)
         results.append(result)
     return windows, results
@@ -304,7 +479,8 @@ def main():
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
 
-    counts = {"los": 0, "reload": 0, "reinit": 0, "frozen": 0, "skipped": 0}
+    counts = {"los": 0, "reload": 0, "reinit": 0, "frozen": 0, "skipped": 0, "skipped_move": 0, "moved": 0,
+              "equal": 0, "above": 0}
     with open(out / "windows.hex", "w") as f:
         for window, result in zip(windows, results):
             s = window.settings
@@ -317,6 +493,8 @@ def main():
                 hex_word(s["los"], THRESHOLD_WIDTH),
                 hex_word(s["floor"], THRESHOLD_WIDTH),
                 hex_word(s["rho"], RHO_WIDTH),
+                hex_word(s["centre"], 1),
+                hex_word(window.moved, 1),
                 hex_word(result["los"], 1),
                 hex_word(result["reload"], 1),
                 hex_word(result["reinit"], 1),
@@ -330,6 +508,10 @@ def main():
             counts["reinit"] += result["reinit"]
             counts["frozen"] += s["freeze"]
             counts["skipped"] += result["skipped"]
+            counts["skipped_move"] += result["skipped_move"]
+            counts["moved"] += window.moved
+            if result["edge"]:
+                counts[result["edge"]] += 1
 
     samples = 2 * args.lanes + args.taps - 2
     subset = 2 * (args.lanes // SUBSET_SPACING)
@@ -349,8 +531,9 @@ def main():
                 ]) + "\n")
                 beats += 1
     print(f"{len(windows)} windows, {beats} beats, {counts['los']} LOS, {counts['reload']} reloads, "
-          f"{counts['reinit']} reinitializations, {counts['skipped']} skipped after one, "
-          f"{counts['frozen']} frozen")
+          f"{counts['reinit']} reinitializations, {counts['skipped']} skipped after one "
+          f"({counts['skipped_move']} after a move), {counts['moved']} moves, {counts['frozen']} frozen, "
+          f"{counts['equal']} at exact equality, {counts['above']} just above it")
 
 
 if __name__ == "__main__":

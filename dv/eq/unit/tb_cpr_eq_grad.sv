@@ -19,6 +19,7 @@ module tb_cpr_eq_grad;
   localparam int unsigned MaxWindows = 128;
   localparam int unsigned TimeoutCycles = 400000;
   localparam int unsigned PhaseCycles = 300;
+  localparam int unsigned MoveDelayMax = 40;
 
   typedef cplx8_t [WindowSamples-1:0] samples_t;
   typedef cplx_error_t [SubsetLanes-1:0] errors_t;
@@ -60,6 +61,7 @@ module tb_cpr_eq_grad;
   outputs_t out_y;
   angle_t theta_diff;
   angle_t omega;
+  logic moved = 1'b0;
   logic result_valid;
   window_result_t result;
   grad_bank_t grad;
@@ -69,6 +71,7 @@ module tb_cpr_eq_grad;
   window_settings_t windows[MaxWindows];
   outcome_t outcomes[MaxWindows];
   grad_bank_t grads[MaxWindows];
+  logic moves[MaxWindows];
   int unsigned window_count;
   int unsigned window_of_beat[MaxBeats];
   logic first_of_beat[MaxBeats];
@@ -93,6 +96,7 @@ module tb_cpr_eq_grad;
       .out_y_i(out_y),
       .theta_diff_i(theta_diff),
       .omega_i(omega),
+      .moved_i(moved),
       .result_valid_o(result_valid),
       .result_o(result),
       .grad_o(grad)
@@ -113,6 +117,8 @@ module tb_cpr_eq_grad;
     logic [19:0] los_threshold;
     logic [19:0] floor_threshold;
     logic [7:0] rho;
+    logic centre;
+    logic window_moved;
     outcome_t outcome;
     logic los;
     logic reload;
@@ -141,7 +147,7 @@ module tb_cpr_eq_grad;
     )) begin
       fields = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           window_log,
           dd,
           mode,
@@ -149,6 +155,8 @@ module tb_cpr_eq_grad;
           los_threshold,
           floor_threshold,
           rho,
+          centre,
+          window_moved,
           los,
           reload,
           reinit,
@@ -165,7 +173,7 @@ module tb_cpr_eq_grad;
           error_power: error_power,
           omega: omega
       };
-      if (fields == 14) begin
+      if (fields == 16) begin
         if (window_count == MaxWindows) $fatal(1, "too many windows");
         for (int unsigned b = 0; b < $bits(window_settings_t); b += 32) begin
           settings[b+:32] = random_word();
@@ -179,7 +187,9 @@ module tb_cpr_eq_grad;
         settings.settings.los_threshold = los_threshold;
         settings.settings.floor_threshold = floor_threshold;
         settings.settings.rho = rho;
+        settings.settings.centre = centre;
         windows[window_count] = settings;
+        moves[window_count] = window_moved;
         outcomes[window_count] = outcome;
         grads[window_count] = grad_word;
         window_count++;
@@ -312,6 +322,9 @@ module tb_cpr_eq_grad;
   logic result_seen = 1'b0;
   grad_bank_t grad_held;
   logic grad_hold = 1'b0;
+  int unsigned move_countdown = 0;
+  int unsigned moves_due = 0;
+  int unsigned moves_sent = 0;
 
   task automatic report(input string message);
     errors++;
@@ -379,8 +392,13 @@ module tb_cpr_eq_grad;
           report("result without a finished window");
         end else begin
           compare(due_window);
-          grad_held  = grad;
-          grad_hold  = 1'b1;
+          grad_held = grad;
+          grad_hold = 1'b1;
+          // The tap bank reports a move some cycles after the result, and before the next one
+          if (moves[due_window]) begin
+            move_countdown = 1 + $urandom_range(MoveDelayMax - 1);
+            moves_due++;
+          end
           due_window = -1;
         end
         results++;
@@ -409,6 +427,18 @@ module tb_cpr_eq_grad;
         end
       end else begin
         stalls++;
+      end
+    end
+  end
+
+  // One-cycle move pulse, in stalls too
+  always @(negedge clk) begin
+    moved = 1'b0;
+    if (move_countdown > 0) begin
+      move_countdown--;
+      if (move_countdown == 0) begin
+        moved = 1'b1;
+        moves_sent++;
       end
     end
   end
@@ -480,8 +510,11 @@ module tb_cpr_eq_grad;
     end
     if (results != window_count)
       report($sformatf("%0d results for %0d windows", results, window_count));
-    $display("tb_cpr_eq_grad lanes %0d: %0d windows, %0d beats in %0d cycles, %0d stalled", Lanes,
-             window_count, beat_count, cycles, stalls);
+    if (moves_sent != moves_due || moves_due == 0)
+      report($sformatf("%0d move pulses sent of %0d due", moves_sent, moves_due));
+    $display(
+        "tb_cpr_eq_grad lanes %0d: %0d windows, %0d beats in %0d cycles, %0d stalled, %0d moves",
+        Lanes, window_count, beat_count, cycles, stalls, moves_sent);
     if (errors != 0) begin
       $display("%0d mismatches", errors);
       $display("TEST FAILED");
