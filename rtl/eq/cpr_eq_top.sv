@@ -237,6 +237,7 @@ module cpr_eq_top #(
       .out_y_i(error_out_y),
       .theta_diff_i(theta_diff),
       .omega_i(omega),
+      .moved_i(1'b0),
       .result_valid_o(result_valid),
       .result_o(result),
       .grad_o(grad)
