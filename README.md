@@ -249,8 +249,6 @@ cover the engine only.
 - Degeneracy is tested at lags of -1, 0 and +1 symbols only, as specified. A Y row equal to the X row
   shifted by two symbols still fits the taps and would not be caught. None of the 100 random channels ended
   in such a state.
-- The correlator's unit testbench does not reach the exact equality of the degeneracy compare
-  (256 |c|^2 = RHO P_X P_Y), so a change from > to >= there is not caught.
 - `make ci` takes 51 minutes for both blocks, over the 45 minutes it aims at. The bounded cover run of the
   equalizer's 12-lane top (`cpr_eq_top_order.cover`) takes 15 minutes of it, because the re-pipelined FIR's
   products by the constant taps of that proof are no longer folded before the solver, and it ran in 3.5
