@@ -86,11 +86,14 @@ tb_cpr_eq_error     the tracker's recursions and the errors over sequences of be
                     ``error_vectors.py``, with window boundaries that change settings, QPSK and 16QAM, CMA and
                     DD, held estimates and zero input
 tb_cpr_eq_grad      window sums and decisions against ``grad_vectors.py``, windows of 64 to 1024 beats, LOS,
-                    reload, reinitialization and the skip after it
+                    reload, reinitialization, the degeneracy compare at exact equality and just above it at
+                    each lag, the skip after a reinitialization or a move, and neighbouring windows whose
+                    settings differ
 tb_cpr_eq_taps      the update, saturation at both ends, pending spans, tap reset inside and outside them, tap
                     writes and reports against ``taps_vectors.py``
 tb_cpr_eq_regs      every register, all strobe patterns, PSLVERR rules, reports with CLEAR in the same
-                    cycle, counter saturation and resets in mid-transfer, against a model in the testbench
+                    cycle, counter saturation, ``CENTROID`` held by reports of frozen windows and resets in
+                    mid-transfer, against a model in the testbench
 =================== ======================================================================================
 
 Formal
