@@ -11,7 +11,7 @@ package cpr_eq_pkg;
   localparam cpr_eq_cfg_t CPR_EQ_CFG_DEFAULT = '{lanes: 48, taps: 11, k_update: 56};
   localparam cpr_eq_cfg_t CPR_EQ_CFG_LAYOUT = '{lanes: 12, taps: 11, k_update: 56};
 
-  // Adaptation subset: lanes 6i and 6i+1 of every group of six
+  // Adaptation subset, lanes 6i and 6i+1
   localparam int unsigned SubsetSpacing = 6;
 
   function automatic int unsigned subset_pairs(int unsigned lanes);
@@ -55,8 +55,9 @@ package cpr_eq_pkg;
   localparam int unsigned LatencyOutput = 2;
   localparam int unsigned Latency = LatencyIngress + LatencyFir + LatencyOutput;
 
-  // Adaptation path, from the FIR output to a formed update. Their sum with the ingress and the FIR stays
-  // within k_update, so an update is always formed before the beat that loads it.
+  // Adaptation path, FIR output to formed update
+  // Their sum with the ingress and FIR latencies must stay within k_update, because an update has to be
+  // formed before the beat that loads it.
   localparam int unsigned LatencyError = 32;
   localparam int unsigned LatencyGrad = 8;
   localparam int unsigned LatencyForm = 9;
@@ -187,10 +188,10 @@ package cpr_eq_pkg;
   typedef struct packed {
     logic valid;
     logic first;  // first beat of an accumulation window
-    logic last;  // last beat of an accumulation window
+    logic last;   // last beat of an accumulation window
   } info_t;
 
-  // One window's results, from the correlator to the tap bank
+  // Window result, correlator to tap bank
   typedef struct packed {
     window_settings_t window;
     logic los;
@@ -201,7 +202,7 @@ package cpr_eq_pkg;
     angle_t omega;
   } window_result_t;
 
-  // Monitor report of one window, from the tap bank to the registers at the window's report beat
+  // Window report, tap bank to registers at the report beat
   typedef logic signed [CentroidWidth-1:0] centroid_t;
 
   typedef struct packed {
@@ -209,7 +210,7 @@ package cpr_eq_pkg;
     logic reload;
     logic reinit;
     logic shift;  // the update moved a row
-    logic measured;  // the window was not frozen, so the centroids are its own
+    logic measured;  // centroids measured in this window (not frozen)
     centroid_t centroid_x;
     centroid_t centroid_y;
     logic [PowerWidth-1:0] error_power;
