@@ -1,9 +1,7 @@
-// Input register, sample history, beat count and window tags
-//
-// Each accepted beat is registered behind the last N - 2 samples of the beat accepted before it, so the FIR
-// finds the whole reach of every lane in one window. We count the beats of the window in progress, tag its
-// first and last beat and flag its report beat. At a window's first beat we copy the settings and decide the
-// window's error from the mode and AUTO's count of adapting windows.
+// The ingress registers each accepted beat behind the last N - 2 samples of the previous beat, which gives
+// the FIR the full reach of all lanes in one sample window. We count the beats of the accumulation window in
+// progress, tag its first and last beat and flag its report beat. At the first beat we copy the settings and
+// pick CMA or DD for the window from the mode and, in AUTO, from the count of adapting windows.
 module cpr_eq_ingress #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT,
     parameter type in_beat_t = cpr_eq_beat_pkg::in_beat_t
@@ -79,8 +77,8 @@ module cpr_eq_ingress #(
   assign accept_o = accept;
 
   // Position in the window in progress
-  // Before a window's first beat the position is 0, and G is at least 64, so the end read from the old
-  // window's copy is never met there.
+  // At a first beat the end is still read from the previous window's settings. This is harmless because the
+  // position is 0 there and G is at least 64.
   assign window_end = position_t'((1 << window_q.window_log) - 1);
   assign first = (position_q == '0);
   assign last = (position_q == window_end);
@@ -112,8 +110,8 @@ module cpr_eq_ingress #(
   assign beat_count_o = beat_count_q;
 
   // AUTO count
-  // A restart event in the cycle of a first beat counts for that window, so the pulse is read here as
-  // well as from the pending flag.
+  // We read the restart pulse as well as the pending flag, because a restart in the cycle of a first beat
+  // counts for that window.
   assign restart = restart_pending_q || auto_restart_i;
   assign auto_window = (settings_i.mode == ModeAuto);
   assign auto_base = (restart || !previous_auto_q) ? '0 : auto_count_q;
@@ -172,8 +170,8 @@ module cpr_eq_ingress #(
   end
 
   // Output register
-  // The register loads in every advancing cycle, and in_valid_i stands for the handshake, so a bubble
-  // carries whatever the input holds with its valid low.
+  // The register loads whenever the pipeline advances, and in_valid_i then stands for the handshake. A bubble
+  // carries whatever the input holds, with its valid low.
   always_comb begin
     info_d = '0;
     info_d.valid = in_valid_i;
@@ -200,7 +198,7 @@ module cpr_eq_ingress #(
 
   // Assertions
 `ifndef SYNTHESIS
-  // Reset itself is checked here, so this one has no disable
+  // No disable, because this checks reset itself
   // verilator lint_off SYNCASYNCNET
   a_no_accept_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o);

@@ -1,8 +1,6 @@
-// Output rounding, saturation and buffer
-//
-// Stage 1 rounds every full-precision output to the output LSB and saturates it to 8 bits. The finished
-// beat then goes into a two-entry buffer, and we ask for a stall whenever that buffer will be full at the
-// end of the cycle, so the stalled pipeline never offers a beat it cannot take.
+// The output unit rounds the full-precision FIR outputs to the output LSB, saturates them and places the
+// finished beat in a two-entry buffer. We request a stall when the buffer will be full at the end of the
+// cycle, which keeps the stalled pipeline from offering a beat that the buffer cannot take.
 module cpr_eq_output #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT,
     parameter type out_beat_t = cpr_eq_beat_pkg::out_beat_t
