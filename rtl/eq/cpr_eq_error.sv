@@ -1,10 +1,6 @@
-// Tracker and error of the adaptation subset
-//
-// We round the subset outputs to the symbols p, hand them to the tracker and rotate each by its carrier
-// phase once the tracker is done. The window's CMA or DD error, the output symbols, δ and ω leave exactly
-// LatencyError advances after the beat came in. Each beat carries the bank of window settings it was loaded
-// with, because the last beats of a window are still in flight when the next window's first beat loads the
-// other bank.
+// The error unit rounds the subset outputs to the symbols p, hands them to the carrier tracker and rotates
+// each by its carrier phase once the tracker is done. The CMA or DD error of the window, the output symbols,
+// δ and ω leave LatencyError advances after the beat came in.
 module cpr_eq_error
   import cpr_eq_pkg::*;
 #(
@@ -267,8 +263,8 @@ module cpr_eq_error
     return error;
   endfunction
 
-  // o = sat(rnd(Y, 10), 8) from p and the bit h below its rounding point, as rnd(Y, 10) equals
-  // floor((p - h + 2) / 4) and the saturation of p only ever moves o to its own limit.
+  // o = sat(rnd(Y, 10), 8) from p and the bit h below its rounding point. This holds because rnd(Y, 10)
+  // equals floor((p - h + 2) / 4), and a saturated p gives the same saturated o.
   function automatic cplx8_t output_symbol(cplx_symbol_t symbol, logic [1:0] round);
     output_sum_t re;
     output_sum_t im;
@@ -323,7 +319,9 @@ module cpr_eq_error
   angle_t omega_q;
 
   // Window settings, loaded when a window's first beat enters
-  // A window is longer than the pipeline, so the bank we load holds no beat in flight.
+  // Each beat carries the bank of settings it was loaded with, because the last beats of a window are still
+  // in flight when the first beat of the next window loads the other bank. A window is longer than the
+  // pipeline, which leaves no beat in flight on the bank we load.
   assign unused_window = ^{window_i.settings.mode, window_i.settings.freeze, window_i.settings.xy_align,
                            window_i.settings.mu_cma, window_i.settings.mu_dd, window_i.settings.lambda,
                            window_i.settings.xy_shift, window_i.settings.glog,
@@ -357,7 +355,7 @@ module cpr_eq_error
     end
   end
 
-  // Sideband and bank of every stage
+  // Sideband and bank per stage
   assign tag.info = info_i;
   assign tag.bank = beat_first ? !bank_q : bank_q;
 

@@ -1,11 +1,8 @@
-// Gradient correlator and window sums
-//
-// The input samples that the subset lanes read wait in a delay line until their beat's errors arrive. Each
-// beat then takes three stages: the products of a pair of lanes, the sum over the pairs, and the addition
-// into the window's sums, which the first beat of a window restarts. After the last beat we scale the sums
-// by the window length, and the loss-of-signal, floor and degeneracy decisions follow in four more stages.
-// These take the squares and the power product in parts, and the wide sums as a low half with its carry and
-// a high half, so that no stage holds a wide multiply or a long carry.
+// The correlator sums the gradients, powers and X-Y correlations of the adaptation subset over a window,
+// with the input samples delayed until the errors of their beat arrive. Three stages form the products per
+// lane pair, add them over the pairs and add the total to the window sums, which the first beat of a window
+// restarts. After the last beat we scale the sums by the window length and take the loss-of-signal, floor and
+// degeneracy decisions in four more stages, with wide products and sums split in halves to fit the clock.
 module cpr_eq_grad #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT
 ) (
@@ -40,7 +37,7 @@ module cpr_eq_grad #(
   localparam int unsigned Delay = LatencyFir + LatencyError;
   localparam int unsigned PairSumBits = $clog2(Pairs);
 
-  // Per pair: four 8x8 products per part, or up to eight squares
+  // Pair terms, four 8x8 products per part or up to eight squares
   localparam int unsigned PairWidth = 2 * SampleWidth + 2;
   localparam int unsigned SubsetSumWidth = PairWidth + PairSumBits;
 
@@ -245,7 +242,7 @@ module cpr_eq_grad #(
   cplx_corr_mean_t [Lags-1:0] corr_mean_q;
   logic scaled_q;
 
-  // Synthesis would merge this copy with the result's, so keep marks it as its own.
+  // The keep attribute stops synthesis from merging this copy with the one in window_result_q.
   (* keep *) logic [RhoWidth-1:0] rho_q;
 
   cplx_square_parts_t [Lags-1:0] corr_parts_q;
@@ -414,7 +411,7 @@ module cpr_eq_grad #(
     end
   end
 
-  // The window's own settings, taken as its first beat is summed
+  // Window settings, taken as the first beat is summed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_q      <= '0;
@@ -427,8 +424,9 @@ module cpr_eq_grad #(
     end
   end
 
-  // Stage 4, sums of the finished window and their means. The next window's first beat is summed at the
-  // same edge, so everything the decisions and the tap bank need is copied here.
+  // Stage 4, window totals and means
+  // We copy all that the decisions and the tap bank need here, because the first beat of the next window is
+  // summed at the same edge.
   always_ff @(posedge clk_i) begin
     if (advance_i && window_done_q) begin
       grad_q <= grad_sum_q;
@@ -441,7 +439,7 @@ module cpr_eq_grad #(
       power_y_mean_q <= MeanWidth'(power_sum_q[PowerY] >> window_q.window_log);
       corr_mean_q[LagZero].re <= CorrMeanWidth'(corr_sum_q[LagZero].re >>> window_q.window_log);
       corr_mean_q[LagZero].im <= CorrMeanWidth'(corr_sum_q[LagZero].im >>> window_q.window_log);
-      // Lags + and - have one term a pair, so they count twice
+      // Lags + and - have one term per pair and count twice
       for (int lag = LagPlus; lag < Lags; lag++) begin
         corr_mean_q[lag].re <= CorrMeanWidth'(corr_sum_q[lag].re >>> (window_q.window_log - 1));
         corr_mean_q[lag].im <= CorrMeanWidth'(corr_sum_q[lag].im >>> (window_q.window_log - 1));
@@ -449,8 +447,9 @@ module cpr_eq_grad #(
     end
   end
 
-  // Stage 5, parts of the squares and the thresholds. Stages 5 to 7 read registers that hold still from one
-  // window's end to the next, so they run on every advance.
+  // Stage 5, square parts and thresholds
+  // Stages 5 to 7 load on all advances without a valid, because their inputs hold still from the end of one
+  // window to the end of the next.
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       for (int lag = 0; lag < Lags; lag++) begin
