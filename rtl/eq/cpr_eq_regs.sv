@@ -1,9 +1,7 @@
-// APB4 register file of the equalizer: settings, tap access, status and window monitors
-//
-// The settings leave as their next-state value, so a write that completes in the cycle of a window's first
-// beat already reaches ingress's copy. Tap writes go straight to the tap bank and are refused unless the
-// window in progress is frozen, no update is pending and the index is in range. The monitors take each
-// window's report from the tap bank, and a CLEAR in the cycle of a report clears before that report counts.
+// The APB4 register file holds the settings of the equalizer, gives access to the taps and keeps the status
+// and window monitors. Tap writes go straight to the tap bank and are refused unless the window in progress
+// is frozen, no update is pending and the index is in range. The monitors load the report of each window
+// from the tap bank.
 module cpr_eq_regs #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT,
     parameter type apb_req_t = cpr_eq_beat_pkg::apb_req_t,
@@ -144,7 +142,7 @@ module cpr_eq_regs #(
     end
   end
 
-  // Byte offset, protection and the window's other settings are not used here
+  // Unused byte offset, protection and other window settings
   logic unused_inputs;
   assign unused_inputs = ^{apb_req_i.paddr[1:0], apb_req_i.pprot, window_i};
 
@@ -187,7 +185,7 @@ module cpr_eq_regs #(
     assign write_mask[8*b+:8] = {8{apb_req_i.pstrb[b]}};
   end
 
-  // Bytes whose strobe is low keep the addressed register's value
+  // Bytes with a low strobe keep their value
   assign write_data = (read_data & ~write_mask) | (apb_req_i.pwdata & write_mask);
 
   // Read data
@@ -310,7 +308,9 @@ module cpr_eq_regs #(
     end
   end
 
-  // Settings, next state first so that a completing write reaches ingress in its own cycle
+  // Settings
+  // settings_o is the next state, because a write that completes in the cycle of a window's first beat must
+  // reach the copy that the ingress takes at that beat.
   assign write_taken = write && !error;
 
   always_comb begin
@@ -417,7 +417,7 @@ module cpr_eq_regs #(
     end
   end
 
-  // A frozen window measures nothing, so its report leaves the centroids alone
+  // Centroids, from measured windows only
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       centroid_x_q <= '0;
@@ -447,7 +447,7 @@ module cpr_eq_regs #(
 
   // Assertions
 `ifndef SYNTHESIS
-  // Reset itself is checked here, so this one has no disable
+  // No disable, because this checks reset itself
   // verilator lint_off SYNCASYNCNET
   a_pready_low_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !apb_resp_o.pready);
