@@ -1,4 +1,4 @@
-// Unit testbench of cpr_eq_regs against a register model of its own
+// Unit testbench of cpr_eq_regs against a register model
 module tb_cpr_eq_regs;
 
   import cpr_eq_pkg::*;
@@ -104,7 +104,7 @@ module tb_cpr_eq_regs;
   logic report_valid;
   report_t report;
 
-  // The clock starts after reset is asserted, so that every flop sees the edge of rst_n
+  // Clock starts after reset is asserted, to give the flops a falling edge of rst_n
   initial begin
     #4;
     forever #1 clk = ~clk;
@@ -212,44 +212,44 @@ module tb_cpr_eq_regs;
     centroid_q = '0;
   endtask
 
-  // Settings as the field table places them
+  // Settings from the register words
   function automatic settings_t decode(input logic [31:0] words[Words]);
-    settings_t s;
-    logic [31:0] v;
-    v = words[OffCtrl/4];
-    s.mode = mode_e'(v[1:0]);
-    s.mod_16qam = v[2];
-    s.freeze = v[3];
-    s.xy_align = v[4];
-    s.centre = v[5];
-    v = words[OffR2/4];
-    s.r2_qpsk = v[15:0];
-    s.r2_16qam = v[31:16];
-    v = words[OffDdLevel/4];
-    s.level_qpsk = v[7:0];
-    s.level_16qam = v[15:8];
-    v = words[OffStep/4];
-    s.mu_cma = v[4:0];
-    s.mu_dd = v[12:8];
-    s.lambda = v[20:16];
-    s.xy_shift = v[27:24];
-    v = words[OffWindow/4];
-    s.glog = v[2:0];
-    s.auto_windows = v[15:8];
-    v = words[OffTrack/4];
-    s.freq_smooth = v[3:0];
-    s.cma_shift = v[12:8];
-    s.track_threshold = words[OffTrackThreshold/4][19:0];
-    v = words[OffRing/4];
-    s.ring_inner = v[15:0];
-    s.ring_outer = v[31:16];
-    s.los_threshold = words[OffLos/4][19:0];
-    s.floor_threshold = words[OffFloor/4][19:0];
-    s.rho = words[OffRho/4][7:0];
-    v = words[OffCentre/4];
-    s.centre_tc = v[5:0];
-    s.centre_td = v[13:8];
-    return s;
+    settings_t decoded;
+    logic [31:0] word;
+    word = words[OffCtrl/4];
+    decoded.mode = mode_e'(word[1:0]);
+    decoded.mod_16qam = word[2];
+    decoded.freeze = word[3];
+    decoded.xy_align = word[4];
+    decoded.centre = word[5];
+    word = words[OffR2/4];
+    decoded.r2_qpsk = word[15:0];
+    decoded.r2_16qam = word[31:16];
+    word = words[OffDdLevel/4];
+    decoded.level_qpsk = word[7:0];
+    decoded.level_16qam = word[15:8];
+    word = words[OffStep/4];
+    decoded.mu_cma = word[4:0];
+    decoded.mu_dd = word[12:8];
+    decoded.lambda = word[20:16];
+    decoded.xy_shift = word[27:24];
+    word = words[OffWindow/4];
+    decoded.glog = word[2:0];
+    decoded.auto_windows = word[15:8];
+    word = words[OffTrack/4];
+    decoded.freq_smooth = word[3:0];
+    decoded.cma_shift = word[12:8];
+    decoded.track_threshold = words[OffTrackThreshold/4][19:0];
+    word = words[OffRing/4];
+    decoded.ring_inner = word[15:0];
+    decoded.ring_outer = word[31:16];
+    decoded.los_threshold = words[OffLos/4][19:0];
+    decoded.floor_threshold = words[OffFloor/4][19:0];
+    decoded.rho = words[OffRho/4][7:0];
+    word = words[OffCentre/4];
+    decoded.centre_tc = word[5:0];
+    decoded.centre_td = word[13:8];
+    return decoded;
   endfunction
 
   function automatic logic index_in_range();
@@ -307,7 +307,7 @@ module tb_cpr_eq_regs;
     return (seen && count[15:0] != 16'hffff) ? count[15:0] + 16'd1 : count[15:0];
   endfunction
 
-  // Every rising edge: compare the outputs with the model, then let the model take the edge
+  // Compare the outputs with the model, then step the model
   always @(posedge clk) begin
     int unsigned offset;
     logic access;
@@ -453,17 +453,17 @@ module tb_cpr_eq_regs;
   // Inputs beside the APB port
   task automatic draw_sideband(int unsigned report_percent, int unsigned freeze_percent,
                                int unsigned pending_percent);
-    window_settings_t w;
-    report_t r;
+    window_settings_t window_value;
+    report_t report_value;
     for (int unsigned b = 0; b < $bits(window_settings_t); b += 32) begin
-      w[b+:32] = $urandom();
+      window_value[b+:32] = $urandom();
     end
     for (int unsigned b = 0; b < $bits(report_t); b += 32) begin
-      r[b+:32] = $urandom();
+      report_value[b+:32] = $urandom();
     end
-    w.settings.freeze = ($urandom % 100) < freeze_percent;
-    window = w;
-    report = r;
+    window_value.settings.freeze = ($urandom % 100) < freeze_percent;
+    window = window_value;
+    report = report_value;
     pending = ($urandom % 100) < pending_percent;
     started = 1'($urandom());
     beat_count = $urandom();
@@ -569,7 +569,7 @@ module tb_cpr_eq_regs;
     int unsigned seed;
     logic [31:0] data;
 
-    // The simulator's own seed draws the traffic unless +seed= is given
+    // Seed from +seed=N if given
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     #1 rst_n = 1'b0;
     model_reset();
@@ -597,7 +597,7 @@ module tb_cpr_eq_regs;
     @(negedge clk);
     apb_req = '0;
 
-    // Reset values of every register
+    // Reset values
     for (int unsigned i = 0; i < MappedCount; i++) begin
       apb_read(Mapped[i], data);
     end
@@ -609,7 +609,7 @@ module tb_cpr_eq_regs;
     expect_read(OffStep, 32'h0200_0303, "STEP reset");
     expect_read(OffRing, 32'h0c1c_044c, "RING reset");
 
-    // Every register with every strobe pattern
+    // All registers with all strobe patterns
     for (int unsigned i = 0; i < MappedCount; i++) begin
       for (int unsigned s = 0; s < 16; s++) begin
         apb(Mapped[i], 1'b1, $urandom(), 4'(s));
@@ -629,7 +629,7 @@ module tb_cpr_eq_regs;
     apb('hffc, 1'b0, 0, 0);
     apb('h800 | OffCtrl, 1'b1, 0, 4'hf);
 
-    // CENTRE reads back as written, limits below one tap included, and CTRL.CENTRE on its own
+    // CENTRE readback with small limits, and CTRL.CENTRE alone
     apb_write(OffCentre, 32'hffff_ffff);
     expect_read(OffCentre, 32'h3f3f, "CENTRE all ones");
     for (int unsigned limit = 0; limit < 8; limit++) begin
@@ -646,7 +646,7 @@ module tb_cpr_eq_regs;
     apb_write(OffCtrl, 32'h1f);
     if (settings.centre !== 1'b0) fail("CTRL.CENTRE not cleared");
 
-    // Writes to the new monitors are refused and change nothing
+    // Writes to SHIFT_COUNT and CENTROID are refused
     send_report(1'b1, 1'b1, 32'h8001_7fff);
     expect_read(OffShiftCount, 32'h1, "SHIFT_COUNT after one move");
     expect_read(OffCentroid, 32'h8001_7fff, "CENTROID loaded");
