@@ -92,7 +92,7 @@ module tb_cpr_eq_error;
       $fatal(1, "cannot open vectors in %s", vector_dir);
     end
 
-    // Reset, high first so that every simulator sees the falling edge
+    // Reset, high at time 0 to give a falling edge
     rst_n = 1'b1;
     advance = 1'b0;
     window = '0;
@@ -207,7 +207,7 @@ module tb_cpr_eq_error;
     end
     @(negedge clk);
 
-    // Every expected beat must have been seen
+    // No expected beat left over
     fields = $fscanf(
         expected_file,
         "%h %h %h %h %h %h\n",

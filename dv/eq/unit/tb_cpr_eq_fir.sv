@@ -222,7 +222,7 @@ module tb_cpr_eq_fir;
     load(directory);
     clear_pipe();
 
-    // A falling edge after time 0, so that every simulator runs the asynchronous reset
+    // Reset after time 0, because a simulator can miss a falling edge at time 0
     info_in = '0;
     {taps_in, y_in, x_in} = noise();
     #1 rst_n = 1'b0;
@@ -262,7 +262,7 @@ module tb_cpr_eq_fir;
         continue;
       end
 
-      // New pattern every phase
+      // New traffic pattern per phase
       if (cycles % PhaseCycles == 0) begin
         bubble_percent  = $urandom_range(3) * 20;
         advance_percent = ($urandom_range(2) == 0) ? 100 : 40 + $urandom_range(5) * 10;

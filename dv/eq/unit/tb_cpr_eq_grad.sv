@@ -250,7 +250,7 @@ module tb_cpr_eq_grad;
     if (length != beat_count) $fatal(1, "%0d beats for windows of %0d beats", beat_count, length);
   endtask
 
-  // Upstream registers: the newest sample window, and the beat at the error output 36 advances later
+  // Upstream pipeline, with the newest sample window and the beat at the error output Delay advances later
   int pipe[Delay];
   int sample_item = -1;
   int error_item = -1;

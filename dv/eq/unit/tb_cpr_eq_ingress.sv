@@ -136,7 +136,7 @@ module tb_cpr_eq_ingress;
     return (value.glog > 3'd4) ? 10 : 6 + int'(value.glog);
   endfunction
 
-  // The window's error, from the interface's mode rules
+  // CMA or DD error of a window
   function automatic logic dd_of(settings_t value, int counted);
     case (value.mode)
       ModeDd, ModeDd3: return 1'b1;
@@ -186,7 +186,7 @@ module tb_cpr_eq_ingress;
         if (ref_counted > int'(count_peak)) count_peak = ref_counted;
       end else begin
         if (auto_restart) ref_restart = 1'b1;
-        // Nothing is counted before the first beat, so the count reads 0 there
+        // The count is 0 before the first beat
         if (!ref_started) begin
           ref_window = '{
               settings: settings,
@@ -307,7 +307,7 @@ module tb_cpr_eq_ingress;
     settings = SettingsReset;
     reference_reset();
 
-    // A falling edge after time 0, so that every simulator runs the asynchronous reset
+    // Reset after time 0, because a simulator can miss a falling edge at time 0
     #1 apply_reset(3);
 
     // Random traffic, settings, restarts and resets
@@ -368,7 +368,7 @@ module tb_cpr_eq_ingress;
       end
     end
 
-    // AUTO's count up to its limit, with every beat accepted
+    // AUTO count up to saturation, with valid held high
     apply_reset(3);
     settings = SettingsReset;
     settings.mode = ModeAuto;
