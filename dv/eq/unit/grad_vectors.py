@@ -94,7 +94,7 @@ def output_sums(beats, lanes):
 
 
 def degeneracy_margins(power_x, power_y, corr, g, rho):
-    """256 |c|^2 - RHO (P_X >> g)(P_Y >> g) per lag, so a lag is degenerate when its margin is positive."""
+    """256 |c|^2 - RHO (P_X >> g)(P_Y >> g) per lag. A lag is degenerate when its margin is positive."""
     mean_x = power_x >> g
     mean_y = power_y >> g
     margins = {}
@@ -107,7 +107,7 @@ def degeneracy_margins(power_x, power_y, corr, g, rho):
 
 
 def window_result(window, lanes, taps, previous):
-    """Sums and decisions of one window, as the design document's correlator section defines them.
+    """Sums and decisions of one window.
 
     previous holds the reinit and moved flags of the window before, either of which skips the degeneracy test.
     """
@@ -138,23 +138,24 @@ def window_result(window, lanes, taps, previous):
         omega = beat["omega"]
     power_x, power_y, corr = output_sums(window.beats, lanes)
 
-    s = window.settings
+    settings = window.settings
     mean_in = input_power >> g
     mean_x = power_x >> g
     mean_y = power_y >> g
-    los = mean_in < s["los"]
-    low = s["mode"] in (MODE_CMA, MODE_AUTO) and (mean_x < s["floor"] or mean_y < s["floor"])
-    margins = degeneracy_margins(power_x, power_y, corr, g, s["rho"])
-    degenerate = not s["dd"] and s["rho"] != 0 and max(margins.values()) > 0
+    los = mean_in < settings["los"]
+    low = (settings["mode"] in (MODE_CMA, MODE_AUTO) and
+           (mean_x < settings["floor"] or mean_y < settings["floor"]))
+    margins = degeneracy_margins(power_x, power_y, corr, g, settings["rho"])
+    degenerate = not settings["dd"] and settings["rho"] != 0 and max(margins.values()) > 0
     previous_skip = previous["reinit"] or previous["moved"]
     skipped = degenerate and previous_skip
     degenerate = degenerate and not previous_skip
-    frozen = s["freeze"]
+    frozen = settings["freeze"]
     result = {
         "skipped": int(skipped and not frozen),
         "skipped_move": int(skipped and not frozen and previous["moved"] and not previous["reinit"]),
         # the compare was reached and decided the window
-        "tested": int(not frozen and not los and not low and not s["dd"] and s["rho"] != 0 and
+        "tested": int(not frozen and not los and not low and not settings["dd"] and settings["rho"] != 0 and
                       not previous_skip),
         "margins": margins,
         "los": int(los),
@@ -225,7 +226,7 @@ def random_beat(rng, lanes, taps, kind, turn):
     return beat
 
 
-# Exact equality of the degeneracy compare
+# Degeneracy compare at equality
 
 EQUAL_RHO = 128
 EQUAL_LAGS = {"equal_0": "0", "equal_plus": "+", "equal_minus": "-",
@@ -233,12 +234,12 @@ EQUAL_LAGS = {"equal_0": "0", "equal_plus": "+", "equal_minus": "-",
 
 
 def equality_pairs(lag, pairs, a):
-    """Outputs (x0, x1, y0, y1) of every pair whose sums give 256 |c|^2 = 128 (P_X >> g)(P_Y >> g) at the lag.
+    """Outputs (x0, x1, y0, y1) per pair whose sums give 256 |c|^2 = 128 (P_X >> g)(P_Y >> g) at the lag.
 
     The signs of the pairs cancel the other two lags. For lag 0, pairs alternate between two kinds and
-    C_0 = P a^2 (1 - j) against P_X = P_Y = 2 P a^2. For lags + and -, groups of eight pairs take every sign
-    combination of the two samples outside the lag, half with the lagged Y sample real and half with it
-    imaginary, so that each group adds 4 a^2 (1 - j) to the lag sum against 16 a^2 to each power.
+    C_0 = P a^2 (1 - j) against P_X = P_Y = 2 P a^2. For lags + and -, groups of eight pairs take all sign
+    combinations of the two samples outside the lag, half with the lagged Y sample real and half with it
+    imaginary. Each group then adds 4 a^2 (1 - j) to the lag sum against 16 a^2 to each power.
     """
     out = []
     if lag == "0":
@@ -260,13 +261,13 @@ def equality_pairs(lag, pairs, a):
 
 
 def equality_outputs(rng, beats, lanes, lag, a, conjugate):
-    """Writes the equality outputs into every beat, with the pairs shuffled and turned per beat."""
+    """Writes the equality outputs into the beats, with the pairs shuffled and turned per beat."""
     pairs = lanes // SUBSET_SPACING
     base = equality_pairs(lag, pairs, a)
     for beat in beats:
         order = list(range(pairs))
         rng.shuffle(order)
-        # one quarter turn of both polarizations leaves every x conj y and every power as it was
+        # a common quarter turn of both polarizations leaves x conj y and the powers unchanged
         quarters = rng.randrange(4)
         out_x = []
         out_y = []
@@ -331,26 +332,26 @@ def random_settings(rng, kind):
 
 def place_thresholds(rng, window, kind, lanes, taps, previous, force=False):
     """Moves the window's thresholds onto the edge of its decisions."""
-    s = window.settings
+    settings = window.settings
     probe = window_result(window, lanes, taps, previous)
     mean_in, mean_x, mean_y = probe["means"]
     # a forced window takes the decision that its kind names
     step = 1 if force else rng.choice([-1, 0, 1, 1])
     if kind == "los":
-        s["los"] = max(0, min((1 << THRESHOLD_WIDTH) - 1, mean_in + step))
+        settings["los"] = max(0, min((1 << THRESHOLD_WIDTH) - 1, mean_in + step))
         return
-    s["los"] = min(s["los"], mean_in) if force or rng.random() < 0.8 else s["los"]
+    settings["los"] = min(settings["los"], mean_in) if force or rng.random() < 0.8 else settings["los"]
     if kind.startswith("low"):
-        s["floor"] = max(0, min((1 << THRESHOLD_WIDTH) - 1, min(mean_x, mean_y) + step))
+        settings["floor"] = max(0, min((1 << THRESHOLD_WIDTH) - 1, min(mean_x, mean_y) + step))
         return
     if kind == "dd_below":
         # below the floor, which only CMA and AUTO heed
-        s["los"] = min(s["los"], mean_in)
-        s["floor"] = min((1 << THRESHOLD_WIDTH) - 1, min(mean_x, mean_y) + rng.randint(1, 1000))
+        settings["los"] = min(settings["los"], mean_in)
+        settings["floor"] = min((1 << THRESHOLD_WIDTH) - 1, min(mean_x, mean_y) + rng.randint(1, 1000))
         return
     if kind.startswith("degen"):
-        s["los"] = min(s["los"], mean_in)
-        s["floor"] = min(s["floor"], mean_x, mean_y)
+        settings["los"] = min(settings["los"], mean_in)
+        settings["floor"] = min(settings["floor"], mean_x, mean_y)
         g = window.window_log
         best = 0
         for lag, value in probe["corr"].items():
@@ -364,12 +365,12 @@ def place_thresholds(rng, window, kind, lanes, taps, previous, force=False):
             edge = 255
         else:
             edge = (best - 1) // product
-        # degenerate exactly when rho <= edge
-        s["rho"] = max(1, min(255, edge + (0 if force else rng.choice([0, 1]))))
+        # degenerate if and only if rho <= edge
+        settings["rho"] = max(1, min(255, edge + (0 if force else rng.choice([0, 1]))))
 
 
 def steps(result, settings):
-    """The window's update steps the taps, so the tap bank may move a row."""
+    """True when the update of the window steps the taps, which lets the tap bank move a row."""
     return not (settings["freeze"] or result["los"] or result["reload"] or result["reinit"])
 
 
@@ -383,7 +384,7 @@ def build(rng, lanes, taps, count):
     # Degenerate runs first and now and then, so that the skip after a reinitialization shows
     runs = {0: "degen_0", 1: "degen_plus", 2: "degen_minus", 20: "degen_plus", 21: "degen_plus",
             22: "degen_minus", 23: "degen_0", 30: "degen_minus", 31: "degen_0", 32: "degen_0"}
-    # The compare at exact equality and one LSB above it at each lag, and the skip after a move. A window
+    # The compare at equality and one LSB above it at each lag, and the skip after a move. A window
     # that must reach the compare follows one that neither reinitialized nor moved.
     runs.update({39: "step", 40: "equal_0", 41: "above_0", 42: "step_moved", 43: "degen_0",
                  44: "equal_plus", 45: "above_minus", 46: "step", 47: "equal_minus", 48: "above_plus",
@@ -425,24 +426,24 @@ def build(rng, lanes, taps, count):
                 beat["error_x"] = [(-128, -128)] * len(beat["error_x"])
                 beat["x"] = [(-128, -128)] * len(beat["x"])
                 beat["y"] = [(-128, -128)] * len(beat["y"])
-        s = window.settings
+        settings = window.settings
         if kind in EQUAL_LAGS:
             lag = EQUAL_LAGS[kind]
             # Conjugated, the negative part of c turns positive, and then no change of one LSB gets above
             above = kind.startswith("above")
             equality_outputs(rng, window.beats, lanes, lag, rng.randint(12, 31),
                              conjugate=not above and rng.random() < 0.5)
-            s["rho"] = EQUAL_RHO
+            settings["rho"] = EQUAL_RHO
             margins = degeneracy_margins(*output_sums(window.beats, lanes), window_log, EQUAL_RHO)
             assert margins[lag] == 0 and all(margins[other] < 0 for other in margins if other != lag), margins
             if above:
                 nudge_above(rng, window, lanes, lag)
             probe = window_result(window, lanes, taps, previous)
-            s["los"] = min(s["los"], probe["means"][0])
-            s["floor"] = min(s["floor"], probe["means"][1], probe["means"][2])
+            settings["los"] = min(settings["los"], probe["means"][0])
+            settings["floor"] = min(settings["floor"], probe["means"][1], probe["means"][2])
         elif kind.startswith("step"):
-            # no LOS, no reload and the degeneracy test off, so the update steps
-            s.update({"los": 0, "floor": 0, "rho": 0, "centre": 1})
+            # no LOS, no reload and no degeneracy test, to have the update step
+            settings.update({"los": 0, "floor": 0, "rho": 0, "centre": 1})
         elif kind != "random" or rng.random() < 0.5:
             place_thresholds(rng, window, kind, lanes, taps, previous, force=w in runs)
         result = window_result(window, lanes, taps, previous)
@@ -450,13 +451,13 @@ def build(rng, lanes, taps, count):
             assert result["tested"] and result["reinit"] == int(kind.startswith("above")), (w, kind, result)
         if w in runs and kind.startswith("degen") and runs.get(w - 1) == "step_moved":
             assert result["skipped_move"], (w, kind)
-        # A move follows only a window whose update steps with centring on, never before a window that must
-        # reach the compare
+        # A move follows only a window whose update steps with centring on, and not one before a window that
+        # must reach the compare
         next_kind = runs.get(w + 1, "")
         if kind == "step_moved":
             window.moved = 1
-        elif (w not in runs and s["centre"] and steps(result, s) and next_kind not in EQUAL_LAGS and
-              rng.random() < 0.4):
+        elif (w not in runs and settings["centre"] and steps(result, settings) and
+              next_kind not in EQUAL_LAGS and rng.random() < 0.4):
             window.moved = 1
         result["edge"] = kind.split("_")[0] if kind in EQUAL_LAGS else ""
         previous = {"reinit": result["reinit"], "moved": window.moved}
@@ -483,17 +484,17 @@ def main():
               "equal": 0, "above": 0}
     with open(out / "windows.hex", "w") as f:
         for window, result in zip(windows, results):
-            s = window.settings
+            settings = window.settings
             grad = [tuple(value) for row in result["grad"] for value in row]
             f.write(" ".join([
                 hex_word(window.window_log, 4),
-                hex_word(s["dd"], 1),
-                hex_word(s["mode"], 2),
-                hex_word(s["freeze"], 1),
-                hex_word(s["los"], THRESHOLD_WIDTH),
-                hex_word(s["floor"], THRESHOLD_WIDTH),
-                hex_word(s["rho"], RHO_WIDTH),
-                hex_word(s["centre"], 1),
+                hex_word(settings["dd"], 1),
+                hex_word(settings["mode"], 2),
+                hex_word(settings["freeze"], 1),
+                hex_word(settings["los"], THRESHOLD_WIDTH),
+                hex_word(settings["floor"], THRESHOLD_WIDTH),
+                hex_word(settings["rho"], RHO_WIDTH),
+                hex_word(settings["centre"], 1),
                 hex_word(window.moved, 1),
                 hex_word(result["los"], 1),
                 hex_word(result["reload"], 1),
@@ -506,7 +507,7 @@ def main():
             counts["los"] += result["los"]
             counts["reload"] += result["reload"]
             counts["reinit"] += result["reinit"]
-            counts["frozen"] += s["freeze"]
+            counts["frozen"] += settings["freeze"]
             counts["skipped"] += result["skipped"]
             counts["skipped_move"] += result["skipped_move"]
             counts["moved"] += window.moved
