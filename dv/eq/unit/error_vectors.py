@@ -134,7 +134,7 @@ class Tracker:
         self.stats[key] = self.stats.get(key, 0) + 1
 
     def beat(self, full, window):
-        """full[pol][j] is the (re, im) FIR output of subset symbol j; returns the expected outputs."""
+        """full[pol][j] is the (re, im) FIR output of subset symbol j. Returns the expected outputs."""
         qam16 = window["mod_16qam"]
         threshold = window["track_threshold"]
 
@@ -336,7 +336,7 @@ class Signal:
                 return max(-(1 << 24), min((1 << 24) - 1, base))
             return (part(), part())
         if self.kind == "ring":
-            # p on a grid of 4 and often on a ring threshold, so that |p|^2 meets it exactly
+            # p on a grid of 4, often on a ring threshold to test the compare at equality
             if rng.random() < 0.6:
                 a, b = rng.choice(self.ring_points)
                 a, b = rng.choice([(a, b), (b, a)])
@@ -456,7 +456,7 @@ def plan(stream, rng, windows):
 def run(rng, lanes, beats):
     stream = Stream(rng, lanes)
 
-    # Before the first beat the settings follow the registers in every cycle
+    # Before the first beat the settings follow the registers
     for _ in range(5):
         stream.cycle(advance=rng.getrandbits(1), valid=0, first=rng.getrandbits(1))
 
@@ -469,7 +469,7 @@ def run(rng, lanes, beats):
     stream.gaps = 0.2
     plan(stream, rng, [(64, default, "qpsk"), (64, default_dd, None), (64, qam, "16qam"), (64, qam_dd, None)])
 
-    # Settings that change at every window, every kind of signal
+    # New settings per window, all signal kinds
     kinds = ["qpsk", "qpsk", "16qam", "16qam", "zero", "full", "wide", "edge", "ring"]
     windows = []
     total = 0

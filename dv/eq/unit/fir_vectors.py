@@ -70,7 +70,7 @@ def draw_taps(rng, kind, taps, previous):
         levels = [-2048, 2047, -2047, 0]
         return [[(rng.choice(levels), rng.choice(levels)) for _ in range(taps)] for _ in range(FILTERS)]
     if kind == "worst":
-        # Every product at its largest magnitude with one sign, for the width of the sums
+        # All products at full magnitude with one sign, to test the width of the sums
         sign = rng.choice([1, -1])
         return [[(-2048, -2048 if sign > 0 else 2047) for _ in range(taps)] for _ in range(FILTERS)]
     return [[(rng.randint(-2048, 2047), rng.randint(-2048, 2047)) for _ in range(taps)]
