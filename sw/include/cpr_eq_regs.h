@@ -4,7 +4,7 @@
 
 #include <stdint.h>
 
-/* Masks are in place, so a field reads as (value & MASK) >> SHIFT */
+/* Masks are in place. A field reads as (value & MASK) >> SHIFT */
 
 /* ID, read only */
 #define CPR_EQ_ID_OFFSET 0x000u
