@@ -1,11 +1,11 @@
 Equalizer test plan
 ===================
 
-Every top-level test of the equalizer is a case folder that the reference model
+Each top-level test of the equalizer is a case folder that the reference model
 (``dv/eq/model/make_cases.py``) writes from a definition in ``dv/eq/tests/cases/``. The testbench
-(``dv/eq/tb/``) plays the stimulus, models the downstream block and checks every output beat against the
+(``dv/eq/tb/``) plays the stimulus, models the downstream block and checks each output beat against the
 model's expected file, bit for bit. Expected values come only from the model, which was written from
-``doc/eq/interface.rst`` and ``doc/eq/design.rst`` without the RTL. The model has a bit-true form, which gives
+*Butterfly equalizer interface* and *Butterfly equalizer design* without the RTL. The model has a bit-true form, which gives
 the expected files, and a float64 form of the same algorithm, which the accuracy targets compare against. The
 channel generator (``dv/eq/model/eq_channel.py``) draws the polarization rotation, first-order PMD, residual
 dispersion, raised-cosine pulses at two samples per symbol with a random sampling phase, AWGN, laser phase
@@ -14,16 +14,16 @@ noise, frequency offset, a polarization rotation at a given rate and loss of sig
 Top-level cases
 ---------------
 
-Register accesses run in idle input cycles between beats, so the model knows how many beats were accepted
-before each of them. The access that runs in the first cycle after a reset completes in the same cycle as the
+Register accesses run in idle input cycles between beats, which tells the model how many beats were
+accepted before each access. The access that runs in the first cycle after a reset completes in the same cycle as the
 first beat and counts as made before it. The last column names the sink, which drives ``out_ready_i``.
 
 ============================= =================================================================== ==========
 Case                          What it shows                                                       Sink
 ============================= =================================================================== ==========
 centre_spike_back_to_back     The centre spike, frozen, passes noise-free input through delayed   always,
-                              by two symbols, bit-exact in every lane, with lanes 46 and 47       latency
-                              taking nothing from the next beat. The latency of every beat is
+                              by two symbols, bit-exact in all lanes, with lanes 46 and 47        latency
+                              taking nothing from the next beat. The latency of each beat is
                               checked.
 centre_spike_gapped           The same with gaps and random backpressure.                         random
 cma_acquire_qpsk              CMA from the centre spike on a random channel, QPSK.                always
@@ -38,7 +38,7 @@ loss_of_signal_return         Many windows of zero input mid-stream, taps read b
                               LOS_COUNT, and the output recovers when the signal returns.
 pending_tap_write_and_reset   Tap writes refused inside a pending span, tap reset inside and      always
                               outside it, and a long input pause at a window end.
-degeneracy_bad_start          Taps preloaded so that both outputs take one input polarization;    always
+degeneracy_bad_start          Taps preloaded so that both outputs take one input polarization.    always
                               CMA reinitializes the Y row and counts it.
 freeze_tap_read_write         FREEZE, tap reads and writes, refused writes, unmapped addresses    always
                               and writes to read-only registers.
@@ -51,7 +51,7 @@ reset_under_backpressure      Resets while beats wait in the output buffer.     
 gap_stall_same_a, _b, _c      One stimulus under three gap and stall patterns gives the same      always,
                               expected file (checked by the case writer) and the same output.     random,
                                                                                                   gap_stall
-register_map                  Every register's reset value, readback, strobes and PSLVERR.        always
+register_map                  Reset values, readback, strobes and PSLVERR of all registers.       always
 pol_rotation_50krad           A polarization rotation of 50 krad/s at 16 GBd, CMA then DD.        always
 soak_mixed                    30,000 beats mixing backpressure, gaps, mode switches, freeze, tap  random
                               reads and writes, loss of signal, commands and six resets, under a
@@ -67,7 +67,7 @@ Targets
 -------
 
 ``dv/eq/model/eq_targets.py`` measures the targets on the beats the RTL delivered (``received.txt``) in
-every case whose definition names targets, and ``make test`` runs it after the simulations. The SNR is
+each case whose definition names targets, and ``make test`` runs it after the simulations. The SNR is
 measured after removing the carrier phase per block of symbols, a swap of the polarizations and a delay of a
 few symbols, which the equalizer leaves free. The model-only targets run in
 ``dv/eq/model/test_targets_model.py`` on 100 random channels and on the tracking and DD cases.
@@ -80,18 +80,18 @@ Testbench           What it checks
 =================== ======================================================================================
 tb_cpr_eq_ingress   handshake, history, window tags, report and last flags, settings copies, AUTO count and
                     restart, reset, against a cycle model in the testbench
-tb_cpr_eq_fir       every output of the FIR against ``fir_vectors.py`` with stalls, bubbles and a reset,
+tb_cpr_eq_fir       all outputs of the FIR against ``fir_vectors.py`` with stalls, bubbles and a reset,
                     extreme taps and samples
 tb_cpr_eq_error     the tracker's recursions and the errors over sequences of beats against
                     ``error_vectors.py``, with window boundaries that change settings, QPSK and 16QAM, CMA and
                     DD, held estimates and zero input
 tb_cpr_eq_grad      window sums and decisions against ``grad_vectors.py``, windows of 64 to 1024 beats, LOS,
-                    reload, reinitialization, the degeneracy compare at exact equality and just above it at
+                    reload, reinitialization, the degeneracy compare at equality and just above it at
                     each lag, the skip after a reinitialization or a move, and neighbouring windows whose
                     settings differ
 tb_cpr_eq_taps      the update, saturation at both ends, pending spans, tap reset inside and outside them, tap
                     writes and reports against ``taps_vectors.py``
-tb_cpr_eq_regs      every register, all strobe patterns, PSLVERR rules, reports with CLEAR in the same
+tb_cpr_eq_regs      all registers and strobe patterns, PSLVERR rules, reports with CLEAR in the same
                     cycle, counter saturation, ``CENTROID`` held by reports of frozen windows and resets in
                     mid-transfer, against a model in the testbench
 =================== ======================================================================================
@@ -99,33 +99,39 @@ tb_cpr_eq_regs      every register, all strobe patterns, PSLVERR rules, reports 
 Formal
 ------
 
-``make formal`` runs the equalizer's proofs beside the engine's, each written as a clocked assertion of one
-expression for SymbiYosys and as concurrent SVA in the simulation run of the same harnesses
-(``formal/eq/tb_cpr_eq_fv.sv``).
+``make formal`` runs the proofs of the equalizer beside those of the engine. Each property is written as a
+clocked assertion of one expression for SymbiYosys, and as concurrent SVA in the simulation run of the same
+harnesses (``formal/eq/tb_cpr_eq_fv.sv``).
 
-======================= ===========================================================================
-Run                     Property
-======================= ===========================================================================
-cpr_eq_order.prove      Unbounded, on a skeleton with the real ingress, stall rule and output unit and a
-                        two-stage stand-in for the FIR: two freely chosen beats are each delivered exactly
-                        once, in order, with every sample in place.
-cpr_eq_taps.prove       Unbounded, on the tap bank driven by the real ingress: pending spans never overlap,
-                        at most one load a window, a load only at an accepted beat.
-cpr_eq_taps.changes     Unbounded: the accumulators change only at a report-beat load, an accepted write or a
-                        tap reset outside a pending span.
-cpr_eq_taps.adapt       Unbounded: at most one change from adaptation between two window boundaries.
-cpr_eq_top_order.prove  Unbounded, on the real 12-lane top: the port rules in and after reset.
-cpr_eq_top_order.bmc    Bounded to 20 cycles on the real 12-lane top with the centre spike: every lane in
-                        place, each marked beat delivered once and in order, the latency of 7, at most 8
-                        beats in flight. Twenty cycles cover reset and release, the latency, both buffer
-                        entries and seven cycles of gaps and stalls; longer traffic rests on the skeleton's
-                        unbounded proof.
-``*.cover``             The harnesses reach their interesting states.
-======================= ===========================================================================
+======================= ========= =========================== ===============================================
+Run                     Depth     Harness                     Property
+======================= ========= =========================== ===============================================
+cpr_eq_order.prove      unbounded Skeleton with the real      Two freely chosen beats are each delivered
+                                  ingress, stall rule and     once, in order, with all samples in place.
+                                  output unit, and a
+                                  two-stage stand-in for the
+                                  FIR
+cpr_eq_taps.prove       unbounded Tap bank driven by the real Pending spans do not overlap, a window has at
+                                  ingress                     most one load, and a load comes only at an
+                                                              accepted beat.
+cpr_eq_taps.changes     unbounded Tap bank driven by the real The accumulators change only at a report-beat
+                                  ingress                     load, an accepted write or a tap reset outside
+                                                              a pending span.
+cpr_eq_taps.adapt       unbounded Tap bank driven by the real At most one change from adaptation between two
+                                  ingress                     window boundaries.
+cpr_eq_top_order.prove  unbounded Real 12-lane top            The port rules in and after reset.
+cpr_eq_top_order.bmc    20 cycles Real 12-lane top with the   All lanes in place, each marked beat delivered
+                                  centre spike                once and in order, the latency of 7, and at
+                                                              most 8 beats in flight.
+``*.cover``             bounded   All of the above            The harnesses reach their interesting states.
+======================= ========= =========================== ===============================================
 
-The bounded runs of the 12-lane top drive the FIR's tap copies with the centre spike. The products by zero
-fold away before the solver starts, and the solver's own rewriting takes the products by the unity parts. The
-run ``cpr_eq_top_order.cover`` then takes about 16 minutes, most of the time of ``make formal``, and
+The bound of the bmc run covers reset and release, the latency, both buffer entries and seven cycles of gaps
+and stalls. Longer traffic rests on the unbounded proof of the skeleton.
+
+The bounded runs of the 12-lane top drive the tap copies of the FIR with the centre spike. The products by
+zero fold away before the solver starts, and the solver simplifies the products by the unity parts. The run
+``cpr_eq_top_order.cover`` then takes about 16 minutes, most of the time of ``make formal``, and
 ``cpr_eq_top_order.bmc`` about 6.
 
 Coverage and mutants
@@ -133,6 +139,6 @@ Coverage and mutants
 
 ``make coverage`` runs the top-level cases under Verilator from a random initial state with line and branch
 coverage of ``rtl/eq`` against 90 percent, and checks the cover points of ``dv/eq/tb/cover_points.txt``.
-``dv/eq/coverage_exclusions.txt`` lists no exclusion. ``make mutants`` plants each row of
-``dv/eq/mutants.tsv``, deliberate test bugs drawn by ``scripts/mutants.py``, in a copy of the RTL and runs the
+``dv/eq/coverage_exclusions.txt`` holds no exclusion. ``make mutants`` plants each row of
+``dv/eq/mutants.tsv``, a one-line RTL fault drawn by ``scripts/mutants.py``, in a copy of the RTL and runs the
 row's test against it.
