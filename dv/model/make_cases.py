@@ -29,6 +29,7 @@ RW_REGISTERS = [
 ] + [(cm.ADDR_BETA + 4 * j, cm.BETA_MASK, 0) for j in range(cm.BETA_DEPTH)] \
   + [(cm.ADDR_PILOT + 4 * i, cm.PILOT_MASK, 0) for i in range(cm.PILOT_DEPTH)]
 RO_REGISTERS = [cm.ADDR_ID, cm.ADDR_STATUS, *cm.MONITORS, cm.ADDR_DELTA_NOW]
+FULL_LANES = cm.BUILDS["full"][0]
 UNLISTED = [0x00C, 0x034, 0x038, 0x03C, 0x058, 0x0FC, 0x1C0, 0x1FC, 0x300, 0xFFC]
 
 
@@ -251,8 +252,23 @@ def symbol_index(spec):
     return int(spec)
 
 
+def frame_position(spec, by_beat, period=False):
+    """A frame start or period. With by_beat it is given for 48 lanes and scaled to this build, so that it
+    falls in the same beat at the proportional lane."""
+    if not by_beat:
+        return symbol_index(spec) if not period else int(spec)
+    symbol = spec[0] * FULL_LANES + spec[1] if isinstance(spec, list) else int(spec)
+    if period and (symbol * cm.LANES) % FULL_LANES:
+        raise ValueError(f"frame period {symbol} is not a whole number of symbols at {cm.LANES} lanes")
+    return symbol * cm.LANES // FULL_LANES
+
+
 def make_channel(spec, seed):
-    runs = [ch.FrameRun(symbol_index(r["start"]), r.get("period", 0), r.get("spacing", 32), r.get("pilot_seed", 1))
+    # With frames_by_beat the frame starts keep their beats in every build, so that a script written in beats
+    # meets them where it does at 48 lanes
+    by_beat = spec.get("frames_by_beat", False)
+    runs = [ch.FrameRun(frame_position(r["start"], by_beat), frame_position(r.get("period", 0), by_beat, True),
+                        r.get("spacing", 32), r.get("pilot_seed", 1))
             for r in spec.get("frames", [])]
     phase = None
     if "phase_steps" in spec:
@@ -268,7 +284,7 @@ def make_channel(spec, seed):
         freq=spec.get("delta", 0) / float(1 << 24) + spec.get("freq_residual", 0.0) + spec.get("freq_rs8", 0.0) / 8,
         phase0=spec.get("phase0", 0.0),
         runs=runs,
-        extra_marks=[symbol_index(s) for s in spec.get("extra_marks", [])],
+        extra_marks=[frame_position(s, by_beat) for s in spec.get("extra_marks", [])],
         amplitude=spec.get("amplitude", ch.AMPLITUDE),
         slips=[(symbol_index(s), q) for s, q in spec.get("slips", [])],
         pol_rotations=[(symbol_index(s), p, q) for s, p, q in spec.get("pol_rotations", [])],
@@ -626,6 +642,10 @@ def build(definition):
                 beta_word=int(step["beta_word"], 16) if "beta_word" in step else None)
         elif op == "beats":
             count = step["count"] if step["count"] != "rest" else chan.nbeats - cursor
+            if step.get("until_frame_start", False):
+                # more beats until the next one carries a frame start, wherever the build puts it
+                while cursor + count < chan.nbeats and not chan.frame_start[cursor + count]:
+                    count += 1
             # a case-level gap pattern replaces the steps' own, so one script serves several gap cases
             if "random_gaps" in definition:
                 gaps = ch.gap_pattern(count, seed=seed + cursor, random_range=definition["random_gaps"])
