@@ -210,15 +210,39 @@ def write_table(rows):
     table_path().write_text("\n".join(lines) + "\n")
 
 
+def line_set(text):
+    """Line numbers of a list such as 120-150,212,300-310."""
+    numbers = set()
+    for part in text.split(","):
+        match = re.fullmatch(r"\s*(\d+)\s*(?:-\s*(\d+))?\s*", part)
+        if not match:
+            raise SystemExit(f"--lines: cannot read '{part}', give ranges such as 120-150,212")
+        first, last = int(match.group(1)), int(match.group(2) or match.group(1))
+        if last < first:
+            raise SystemExit(f"--lines: range {first}-{last} runs backwards")
+        numbers.update(range(first, last + 1))
+    return numbers
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
+    lines = None
+    if args.lines is not None:
+        if len(args.files) != 1:
+            raise SystemExit("--lines restricts the draw to one file, so give exactly one with --files")
+        lines = line_set(args.lines)
     pools = {"control": [], "data": []}
     for name in args.files:
         path = pathlib.Path(name)
         for number, code, kind in candidates(path):
+            if lines is not None and number not in lines:
+                continue
             if (name, str(number)) not in taken:
                 pools[kind].append(f"{name}:{number}")
+    if lines is not None:
+        print(f"lines {args.lines} of {args.files[0]}: {len(pools['control'])} control and "
+              f"{len(pools['data'])} data lines free to draw")
     control_count = (args.count + 1) // 2
     picked = shuf(pools["control"], control_count, f"{args.seed}:{args.unit}:control")
     picked += shuf(pools["data"], args.count - len(picked), f"{args.seed}:{args.unit}:data")
@@ -349,8 +373,15 @@ def run(args):
     table_name = "table" if table_path() == TABLE else f"{table_path().parent.name}_table"
     (results / f"{table_name}.status").write_text("fail table\n" if problems else "pass \n")
     units = set(args.units.split())
-    chosen = [row for row in rows if row["unit"] in units]
-    print(f"{len(chosen)} of {len(rows)} mutants enabled ({' '.join(sorted(units)) or 'no unit'})")
+    ids = set(args.ids.split())
+    unknown = ids - {row["id"] for row in rows}
+    if unknown:
+        raise SystemExit(f"no row with id {' '.join(sorted(unknown))}")
+    chosen = [row for row in rows if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
+    if not units and not ids:
+        chosen = []
+    print(f"{len(chosen)} of {len(rows)} mutants enabled ({' '.join(sorted(units)) or 'any unit'}"
+          f"{', ids ' + ' '.join(sorted(ids)) if ids else ''})")
     if any(row["test"].startswith("top/") for row in chosen) and not pathlib.Path(args.cases).is_dir():
         subprocess.run(["make", "--no-print-directory", "cases", f"CASES={args.cases}"], check=False)
     # Each test must pass on the unchanged RTL, or its kills mean nothing
@@ -384,12 +415,14 @@ def main():
     p = sub.add_parser("draw", help="add rows for one unit")
     p.add_argument("--unit", required=True)
     p.add_argument("--files", nargs="+", required=True)
+    p.add_argument("--lines", help="draw only from these lines of the one file, such as 120-150,212")
     p.add_argument("--count", type=int, required=True)
     p.add_argument("--test", required=True, help="top/<case>, unit/<name>, eq_top/<case> or eq_unit/<name>")
     p.add_argument("--seed", type=int, default=DEFAULT_SEED)
     p.set_defaults(handler=draw)
     p = sub.add_parser("run", help="plant and test the rows of the enabled units")
     p.add_argument("--units", default="")
+    p.add_argument("--ids", default="", help="run only these rows, by id")
     p.add_argument("--results", default="build/results/mutant")
     p.add_argument("--build", default="build/mutants")
     p.add_argument("--cases", default="build/cases")
