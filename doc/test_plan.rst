@@ -291,6 +291,32 @@ the test named in its row. The bugs are never switches in the product. A mutant 
 test fails, including by the testbench's cycle watchdog, and a build error or a wall-clock time-out counts as
 not caught. A row may be waived only as an equivalent mutant, with its reason in the table.
 
+The rows are drawn by ``scripts/mutants.py draw`` from a numbered seed. It picks lines of a unit's files
+at random, at least half of them from control lines (conditions, selects and reset registers) where it can,
+and applies one operator from a fixed list to each: an inverted condition, a swapped ``+`` or ``-``, a
+swapped comparison, a literal plus one, or a dropped term. The rows of a draw are committed before they are
+run. A row leaves only if it does not build or its line is gone, and later draws only add rows.
+
+A draw over a whole unit gave the slip corrector, which has 563 lines, and the filter's beat loop one row
+each. Their parts are different functions that the unit testbenches must each catch, so the draws of seed 5
+are restricted with ``--lines`` to one part of a file each. The line numbers are those of the files as drawn.
+
+=========== ======================= =========================== ==============================================
+Row         File                    Lines                       Part
+=========== ======================= =========================== ==============================================
+unwrap.5.1  ``cpr_slip.sv``         326-332, 334-336, 393-398   pilot judgement: agreement, move and error of
+                                                                the common outcome, and the choice between a
+                                                                common and an own judgement
+unwrap.5.2  ``cpr_slip.sv``         312-315, 406, 409-420       confirmation of an own rotation at the second
+                                                                pilot
+unwrap.5.3  ``cpr_slip.sv``         129-149, 256-291, 333       margin test
+unwrap.5.4  ``cpr_slip.sv``         307-311, 337-340, 399-404,  quadrant update and the state register
+                                    429-441
+wiener.5.1  ``cpr_wiener_loop.sv``  136-157, 251-258            start select of the beat loop
+wiener.5.2  ``cpr_wiener_loop.sv``  48-53, 117-118, 124-127,    saturation of the loop state and of the
+                                    239-245                     rescaled copy
+=========== ======================= =========================== ==============================================
+
 Gate-level simulation
 ---------------------
 
