@@ -317,6 +317,11 @@ wiener.5.2  ``cpr_wiener_loop.sv``  48-53, 117-118, 124-127,    saturation of th
                                     239-245                     rescaled copy
 =========== ======================= =========================== ==============================================
 
+The six rows were run alone with ``scripts/mutants.py run --ids``, and each was caught by its unit
+testbench's comparison with the vectors (in 27 seconds on 3 jobs). Three of them also tripped an assertion
+of the RTL. The table now holds 40 rows: 39 caught and 1 waived as equivalent (``wiener.1.1``). The other 34
+outcomes come from the last full run of ``make mutants``, which was not repeated.
+
 Gate-level simulation
 ---------------------
 

@@ -123,7 +123,7 @@ Every figure below was measured on the RTL of release 1.0, by the make target na
 | Mixed use, 30,000 beats a case | bit-exact against the model, no hang (cycle watchdog) | both soak cases pass, each with random backpressure and gaps, settings, APPLY, CANCEL, RESTART, CLEAR, refused accesses and six resets | `make test` (`soak_random_mix_*`) |
 | Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,559 of 1,601), 96.2 percent of branches (754 of 784), no exclusions, 29 of 29 cover points | `make coverage` |
 | Formal proofs | lane order, nothing lost or duplicated, at most one correction per pilot | unbounded: stream order on the 4-lane skeleton, the pilot judgement at 12 and 48 lanes, the ingress slots at 48 lanes and the port rules of the 12-lane top; bounded to 54 cycles on the 12-lane top: each beat delivered exactly once, in order, lanes in place, and within 38 cycles while `out_ready` is high (known issue) | `make formal` |
-| Mutants | every deliberate test bug caught, at most two waived | 34 rows: 33 caught, 1 waived as equivalent (`wiener.1.1`, reason in the table) | `make mutants` |
+| Mutants | every deliberate test bug caught, at most two waived | 40 rows: 39 caught, 1 waived as equivalent (`wiener.1.1`, reason in the table). Six of the rows were drawn in parts of the slip corrector (pilot judgement, confirmation, margin test, quadrant update) and of the filter's beat loop (start select, saturation), and were run alone by the mutant script's `run --ids`. The other 34 outcomes are from the release run | `make mutants` |
 
 Per unit, `make synth` gives the following area and worst slack with ideal clocks and no buffer repair. The
 run took 4.3 minutes on 8 threads.
