@@ -329,3 +329,11 @@ Gate-level simulation
 on a 12-lane netlist, either that of synthesis or the routed one. Every flip-flop starts at X, and the
 testbench checks that every control output and the output beat's flags are known once reset is released.
 The cell models carry no delays, so the run checks function and reset, not timing.
+
+The cases are written in beats, but frame starts are placed in symbols, so at 12 lanes a frame start
+normally falls in another beat than at 48. The cases whose reads depend on a frame start in a given beat
+(``restart_mid_traffic``, ``regs_all`` and ``regs_new``) set ``frames_by_beat`` in their channel. Their frame
+starts and periods are then given for 48 lanes and scaled to the build, so that every frame start keeps its
+beat, and ``regs_all`` adds beats before its APPLY until the next beat carries a frame start, because its
+register sweep is shorter at 12 lanes. Their 48-lane files are unchanged by this, and all three cases can be
+written for either build.

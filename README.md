@@ -119,7 +119,7 @@ Every figure below was measured on the RTL of release 1.0, by the make target na
 | Clock, 48 lanes, slow corner | 360 MHz | met by +7.0 ps with the placement estimate of synthesis, missed by 270 ps with ideal clocks and no buffer repair (known issue) | `make synth` |
 | Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 403,368 cells from synthesis and 455,343 after layout, 0.0637 mm2 at 58.7 percent utilization. All 526,283 nets routed with 0 DRC violations. WC setup +290.0 ps and hold +51.8 ps, BC setup +1006.6 ps and hold +20.1 ps. The run took 2.5 min of synthesis and 17.2 min of layout on 4 threads | `make pnr` |
 | Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 28 minutes on 8 threads, on a machine shared with other runs | `make equiv` (`EQUIV_NETLIST=build/pnr/out/cpr_top_layout.v EQUIV_STAGES=build/pnr/out/stages`) |
-| Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`) pass on the RTL and on the routed netlist (455,343 cells), every flip-flop starting at X. The testbench checks that every control output, the output beat's flags and lane vectors included, is known once reset is released. 14 of 14 checks passed in about a minute and a half | `make gls` |
+| Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`) pass on the RTL and on the routed netlist (455,343 cells), every flip-flop starting at X. The testbench checks that every control output, the output beat's flags and lane vectors included, is known once reset is released. In a run of `make gls` on the routed netlist of the layout above and on the release RTL, which has not changed since 1.0, 14 of 14 checks passed in 68 s on 4 jobs. `regs_all` and `regs_new`, named in `GLS_CASES`, also pass on both (6 of 6 checks) | `make gls` (`GLS_NETLIST=build/pnr/out/cpr_top_layout.v`) |
 | Mixed use, 30,000 beats a case | bit-exact against the model, no hang (cycle watchdog) | both soak cases pass, each with random backpressure and gaps, settings, APPLY, CANCEL, RESTART, CLEAR, refused accesses and six resets | `make test` (`soak_random_mix_*`) |
 | Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,559 of 1,601), 96.2 percent of branches (754 of 784), no exclusions, 29 of 29 cover points | `make coverage` |
 | Formal proofs | lane order, nothing lost or duplicated, at most one correction per pilot | unbounded: stream order on the 4-lane skeleton, the pilot judgement at 12 and 48 lanes, the ingress slots at 48 lanes and the port rules of the 12-lane top; bounded to 54 cycles on the 12-lane top: each beat delivered exactly once, in order, lanes in place, and within 38 cycles while `out_ready` is high (known issue) | `make formal` |
@@ -293,11 +293,7 @@ cover the engine only.
   answer at the reset synchronizer. The function of the netlist is proved, but glitches on the clock and reset nets
   are not checked. If `make equiv` reaches its own time limit, only the checker's parent process is stopped.
 - Gate-level simulation uses the cell models without delays, so it checks function and reset behaviour, not
-  timing. The cases `regs_all` and `regs_new` cannot be written for 12 lanes, because their expected STATUS
-  reads hold only at 48 lanes. The same holds for `restart_mid_traffic`, one of the six default cases of
-  `make gls`: at 12 lanes the model reads STATUS as 0x8 where the case expects 0x9 after the first restart,
-  so `make gls` with its default cases stops while writing them. A run with `GLS_CASES` naming the other
-  five cases is not affected. The gate-level figures above come from the release run.
+  timing.
 - Under Verilator the flip-flops start from random values, and a flip-flop behind the synchronized reset is
   reset only by a falling edge of that reset or by a clock edge. When the synchronizer's output starts at 0,
   it never falls, so those flip-flops hold random values until the first clock edge, and the reset checks at
