@@ -117,7 +117,7 @@ Every figure below was measured on the RTL of release 1.0, by the make target na
 | Standard-cell area, 48 lanes | under 0.45 mm2 | 0.2463 mm2 (filter 0.120), 1.69 million cells | `make synth` |
 | Filter multiplies | at most 10 per symbol per polarization | 7.08 (680 a beat, 14.17 per lane for both polarizations) | `make synth` |
 | Clock, 48 lanes, slow corner | 360 MHz | met by +7.0 ps with the placement estimate of synthesis, missed by 270 ps with ideal clocks and no buffer repair (known issue) | `make synth` |
-| Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 403,368 cells from synthesis and 455,343 after layout, 0.0637 mm2 at 58.7 percent utilization. All 526,283 nets routed with 0 DRC violations. WC setup +290.0 ps and hold +51.8 ps, BC setup +1006.6 ps and hold +20.1 ps. The run took 2.5 min of synthesis and 17.2 min of layout on 4 threads | `make pnr` |
+| Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 403,368 cells from synthesis and 455,343 after layout, 0.0637 mm2 at 58.7 percent utilization. All 526,283 nets routed with 0 DRC violations. WC setup +290.0 ps and hold +51.8 ps, BC setup +1006.6 ps and hold +20.1 ps. These figures come from a run of `make pnr` on the release RTL, which has not changed since 1.0, and equal those of the release run. It took 1.3 min of synthesis and 27.5 min of layout on 4 threads, on a machine shared with another layout | `make pnr` |
 | Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 28 minutes on 8 threads, on a machine shared with other runs | `make equiv` (`EQUIV_NETLIST=build/pnr/out/cpr_top_layout.v EQUIV_STAGES=build/pnr/out/stages`) |
 | Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`) pass on the RTL and on the routed netlist (455,343 cells), every flip-flop starting at X. The testbench checks that every control output, the output beat's flags and lane vectors included, is known once reset is released. In a run of `make gls` on the routed netlist of the layout above and on the release RTL, which has not changed since 1.0, 14 of 14 checks passed in 68 s on 4 jobs. `regs_all` and `regs_new`, named in `GLS_CASES`, also pass on both (6 of 6 checks) | `make gls` (`GLS_NETLIST=build/pnr/out/cpr_top_layout.v`) |
 | Mixed use, 30,000 beats a case | bit-exact against the model, no hang (cycle watchdog) | both soak cases pass, each with random backpressure and gaps, settings, APPLY, CANCEL, RESTART, CLEAR, refused accesses and six resets | `make test` (`soak_random_mix_*`) |
