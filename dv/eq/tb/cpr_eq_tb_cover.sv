@@ -24,11 +24,14 @@ module cpr_eq_tb_cover #(
   localparam int unsigned FirstWindow = 64;
   localparam int unsigned CountLimit = FirstWindow + KUpdate + 1;
   localparam int unsigned InSamples = 2 * Lanes;
+  localparam int unsigned WindowLogBase = 6;
+  localparam int unsigned GlogLimit = 4;
 
   // Register offsets
   localparam logic [11:0] AddrCtrl = 12'h004;
   localparam logic [11:0] AddrCommand = 12'h008;
   localparam logic [11:0] AddrWindow = 12'h018;
+  localparam logic [11:0] AddrCentre = 12'h034;
   localparam logic [11:0] AddrTapIndex = 12'h040;
   localparam logic [11:0] AddrTapRe = 12'h044;
   localparam logic [11:0] AddrTapIm = 12'h048;
@@ -43,6 +46,15 @@ module cpr_eq_tb_cover #(
   logic               gap_stalled;
   logic               apb_held;
 
+  // Windows as the port shows them: G and FREEZE as written, taken at each window's first beat
+  logic        [ 2:0] glog_q;
+  logic               freeze_q;
+  int unsigned        window_length;
+  int unsigned        window_position;
+  logic               window_frozen;
+  logic               past_first_window;
+  logic               pending;
+
   // Port events
   logic               running;
   logic               first_cycle;
@@ -54,6 +66,17 @@ module cpr_eq_tb_cover #(
   logic               tap_access;
   logic               input_full_scale;
   logic               output_full_scale;
+  logic               apb_read;
+  logic               stall;
+  logic               gap;
+  logic               settings_access;
+  logic               tap_reset_write;
+  logic        [ 2:0] glog_now;
+  logic               freeze_now;
+  int unsigned        length_now;
+  logic               first_beat;
+  logic               last_beat;
+  logic               report_beat;
 
   assign running = rst_ni && released >= ResetSyncEdges;
   assign first_cycle = rst_ni && released == ResetSyncEdges;
@@ -63,6 +86,23 @@ module cpr_eq_tb_cover #(
   assign apb_write = apb_done && apb_req_i.pwrite;
   assign apb_addr = apb_req_i.paddr & 12'hffc;
   assign tap_access = apb_addr == AddrTapRe || apb_addr == AddrTapIm;
+  assign apb_read = apb_done && !apb_req_i.pwrite;
+  assign stall = running && !in_ready_i;
+  assign gap = running && in_ready_i && !in_valid_i;
+  assign settings_access = apb_addr >= AddrCtrl && apb_addr <= AddrCentre && apb_addr != AddrCommand;
+  assign tap_reset_write = apb_write && apb_addr == AddrCommand && apb_req_i.pstrb[0] &&
+      apb_req_i.pwdata[0];
+
+  // A write that completes with a window's first beat counts before it
+  assign glog_now = apb_write && apb_addr == AddrWindow && apb_req_i.pstrb[0] ?
+      apb_req_i.pwdata[2:0] : glog_q;
+  assign freeze_now = apb_write && apb_addr == AddrCtrl && apb_req_i.pstrb[0] ?
+      apb_req_i.pwdata[3] : freeze_q;
+  assign length_now = window_position != 0 ? window_length :
+      1 << (WindowLogBase + (glog_now > GlogLimit ? GlogLimit : glog_now));
+  assign first_beat = accept && window_position == 0;
+  assign last_beat = accept && window_position == length_now - 1;
+  assign report_beat = accept && past_first_window && window_position == KUpdate;
 
   function automatic logic full_scale(input cpr_pkg::cplx8_t value);
     return value.re == 8'h7f || value.re == 8'h80 || value.im == 8'h7f || value.im == 8'h80;
@@ -100,6 +140,36 @@ module cpr_eq_tb_cover #(
       end else if (running && !in_valid_i) begin
         if (idle < LongGap) idle <= idle + 1;
         if (!in_ready_i) gap_stalled <= 1'b1;
+      end
+    end
+  end
+
+  // Pending spans of windows that were not frozen, from the last beat to the report beat
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      glog_q <= '0;
+      freeze_q <= 1'b0;
+      window_length <= FirstWindow;
+      window_position <= 0;
+      window_frozen <= 1'b0;
+      past_first_window <= 1'b0;
+      pending <= 1'b0;
+    end else begin
+      glog_q   <= glog_now;
+      freeze_q <= freeze_now;
+      if (accept) begin
+        if (window_position == 0) begin
+          window_length <= length_now;
+          window_frozen <= freeze_now;
+        end
+        if (report_beat) pending <= 1'b0;
+        if (last_beat) begin
+          pending <= !window_frozen;
+          past_first_window <= 1'b1;
+          window_position <= 0;
+        end else begin
+          window_position <= window_position + 1;
+        end
       end
     end
   end
@@ -160,6 +230,27 @@ module cpr_eq_tb_cover #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) apb_done && accept);
   apb_write_with_accepted_beat :
   cover property (@(posedge clk_i) disable iff (!rst_ni) apb_write && accept);
+  apb_read_with_accepted_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_read && accept);
+  apb_write_in_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_write && stall);
+  apb_read_in_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_read && stall);
+  apb_with_held_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_done && stall && in_valid_i);
+  apb_write_in_gap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_write && gap);
+  apb_read_in_gap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_read && gap);
+
+  // Accesses with a window's first, last or report beat
+  settings_write_with_first_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && settings_access && !apb_resp_i.pslverr && first_beat && past_first_window);
+  apb_with_window_last_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_done && last_beat);
+  apb_with_report_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apb_done && report_beat);
 
   // Commands and settings
   command_tap_reset :
@@ -169,8 +260,14 @@ module cpr_eq_tb_cover #(
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       apb_write && apb_addr == AddrCommand && apb_req_i.pstrb[0] && apb_req_i.pwdata[1]);
   command_tap_reset_with_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tap_reset_write && accept);
+  tap_reset_pending_in_traffic :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      apb_write && accept && apb_addr == AddrCommand && apb_req_i.pstrb[0] && apb_req_i.pwdata[0]);
+      tap_reset_write && pending && (accept || stall));
+  tap_reset_with_report_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tap_reset_write && report_beat);
+  tap_reset_with_window_last_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tap_reset_write && last_beat);
   ctrl_mode_cma :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       apb_write && apb_addr == AddrCtrl && apb_req_i.pstrb[0] && apb_req_i.pwdata[1:0] == 2'd0);
@@ -199,6 +296,9 @@ module cpr_eq_tb_cover #(
   tap_write_accepted :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       apb_write && tap_access && !apb_resp_i.pslverr);
+  tap_write_accepted_with_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_write && tap_access && !apb_resp_i.pslverr && accept && beats > 0);
   tap_write_refused :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       apb_write && tap_access && apb_resp_i.pslverr);

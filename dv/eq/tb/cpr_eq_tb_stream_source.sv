@@ -11,6 +11,8 @@ module cpr_eq_tb_stream_source #(
     output logic                in_valid_o,
     input  logic                in_ready_i,
     output in_beat_t            in_beat_o,
+    input  logic                out_valid_i,
+    input  logic                out_ready_i,
     output apb_req_t            apb_req_o,
     input  apb_resp_t           apb_resp_i,
     output logic                done_o,
@@ -20,6 +22,7 @@ module cpr_eq_tb_stream_source #(
 );
 
   import cpr_tb_pkg::*;
+  import cpr_eq_tb_pkg::*;
 
   localparam int unsigned BeatBits = $bits(in_beat_t);
   localparam int unsigned BeatDigits = (BeatBits + 3) / 4;
@@ -29,23 +32,38 @@ module cpr_eq_tb_stream_source #(
   localparam int unsigned ResetWaits = ResetSyncEdges - 1;
 
   typedef struct {
-    bit          write;
-    logic [31:0] addr;
-    logic [31:0] data;
-    logic [3:0]  strb;
-    logic [31:0] mask;
-    bit          error;
+    int unsigned idle;
+    in_beat_t    beat;
     int          line;
-  } apb_op_t;
+  } beat_item_t;
 
-  apb_op_t     apb_queue    [$];
-  int unsigned random_state;
-  longint      edges;
-  string       stim_path;
-  int          line_number;
-  bit          after_reset;
+  // What ends a reset segment
+  typedef enum int unsigned {
+    EndNone,
+    EndReset,
+    EndStop
+  } segment_end_e;
 
-  cpr_tb_apb_master #(
+  // Parsed ahead of the cycle being played: the segment's beats not yet accepted, from beat cur on,
+  // and the accesses not yet started
+  beat_item_t   beats        [         $];
+  apb_op_t      ops          [         $];
+  segment_end_e segment_end;
+  int unsigned  end_number;
+  int unsigned  parsed;
+  int unsigned  cur;
+  longint       since_accept;
+
+  int unsigned  between_kinds[CycleKinds];
+  int unsigned  aimed_kinds  [CycleKinds] [CycleKinds];
+
+  int unsigned  random_state;
+  int           file;
+  string        stim_path;
+  int           line_number;
+  bit           after_reset;
+
+  cpr_eq_tb_apb_master #(
       .apb_req_t (apb_req_t),
       .apb_resp_t(apb_resp_t)
   ) u_apb (
@@ -54,12 +72,10 @@ module cpr_eq_tb_stream_source #(
       .apb_resp_i(apb_resp_i)
   );
 
-  initial edges = 0;
-  always @(posedge clk_i) edges <= edges + 1;
-
   // Report once, then park this thread
   task automatic fail(input string text);
     if (!failed_o) begin
+      $display("source: %s", text);
       reason_o = to_reason(text);
       failed_o = 1'b1;
     end
@@ -73,62 +89,294 @@ module cpr_eq_tb_stream_source #(
     return in_beat_t'(fill[BeatBits-1:0]);
   endfunction
 
-  task automatic run_apb(input apb_op_t op, input int expected_waits);
-    bit ok;
-    string message;
-    if (op.write) u_apb.write(op.addr, op.data, op.strb, op.error, expected_waits, ok, message);
-    else u_apb.read(op.addr, op.data, op.mask, op.error, expected_waits, ok, message);
-    if (!ok) begin
-      $display("source: stim.txt line %0d: %s", op.line, message);
-      fail($sformatf("stim.txt line %0d: %s", op.line, message));
-    end
-  endtask
+  function automatic void count(input apb_op_t op, input cycle_kind_e kind);
+    if (op.between) between_kinds[kind]++;
+    else aimed_kinds[op.aim][kind]++;
+  endfunction
 
-  // Queued register lines, back to back from the current edge
-  task automatic run_apb_queue(output int unsigned taken);
-    longint first;
-    first = edges;
-    while (apb_queue.size() > 0) run_apb(apb_queue.pop_front(), 0);
-    taken = int'(edges - first);
-  endtask
-
-  // A beat with its idle cycles, started at the edge that accepted the beat before
-  task automatic play_beat(input int unsigned idle, input in_beat_t beat);
-    int unsigned taken;
-    if (idle > 0 || apb_queue.size() > 0) begin
-      in_valid_o <= 1'b0;
-      in_beat_o  <= random_beat();
+  // Where the accesses completed, printed by the top with its verdict
+  function automatic void print_accesses();
+    int unsigned total;
+    total = between_kinds[CycleAccept] + between_kinds[CycleStall] + between_kinds[CycleGap];
+    $display("tb: %0d accesses between beats (%0d accept, %0d stall, %0d gap cycles)", total,
+             between_kinds[CycleAccept], between_kinds[CycleStall], between_kinds[CycleGap]);
+    for (int aim = 0; aim < CycleKinds; aim++) begin
+      total = aimed_kinds[aim][CycleAccept] + aimed_kinds[aim][CycleStall] +
+          aimed_kinds[aim][CycleGap];
+      $display("tb: %0d accesses aimed at %s cycles (%0d accept, %0d stall, %0d gap cycles)",
+               total, kind_name(cycle_kind_e'(aim)), aimed_kinds[aim][CycleAccept],
+               aimed_kinds[aim][CycleStall], aimed_kinds[aim][CycleGap]);
     end
-    run_apb_queue(taken);
-    if (taken > idle) begin
-      fail($sformatf(
-           "stim.txt line %0d: idle too short (%0d idle cycles, register accesses took %0d)",
-           line_number,
-           idle,
-           taken
+  endfunction
+
+  // Stimulus lines
+
+  task automatic parse_access(input string line);
+    apb_op_t op;
+    int fields;
+    int error;
+    int placed;
+    int words;
+    string aim;
+
+    words = count_words(line);
+    op.write = line[0] == "W";
+    op.line = line_number;
+    op.strb = '0;
+    op.mask = '0;
+    op.placed = parsed;
+    op.between = words == 5;
+    op.aim = CycleGap;
+    placed = -1;
+    aim = "";
+    // A simulator may count a short line as an error, so each form has its own format
+    if (op.between && op.write) begin
+      fields = $sscanf(line, "W %h %h %h %d", op.addr, op.data, op.strb, error);
+    end else if (op.between) begin
+      fields = $sscanf(line, "R %h %h %h %d", op.addr, op.data, op.mask, error);
+    end else if (op.write) begin
+      fields = $sscanf(line, "W %h %h %h %d %d %s", op.addr, op.data, op.strb, error, placed, aim);
+    end else begin
+      fields = $sscanf(line, "R %h %h %h %d %d %s", op.addr, op.data, op.mask, error, placed, aim);
+    end
+    if (fields != (op.between ? 4 : 6) || !(words inside {5, 7}) || !(error inside {0, 1})) begin
+      fail($sformatf("stim.txt line %0d: bad %s line", line_number, line.substr(0, 0)));
+    end
+    if (!op.between) begin
+      if (placed != int'(parsed)) begin
+        fail($sformatf(
+             "stim.txt line %0d: placed before beat %0d, but beat %0d of the segment follows",
+             line_number,
+             placed,
+             parsed
+             ));
+      end
+      case (aim)
+        "accept": op.aim = CycleAccept;
+        "stall": op.aim = CycleStall;
+        "gap": op.aim = CycleGap;
+        default: fail($sformatf("stim.txt line %0d: unknown aim %s", line_number, aim));
+      endcase
+    end
+    if (!u_apb.fits(op.addr)) begin
+      fail($sformatf("stim.txt line %0d: APB address %h is wider than PADDR", line_number, op.addr
            ));
     end
-    repeat (idle - taken) @(posedge clk_i);
-    in_valid_o <= 1'b1;
-    in_beat_o  <= beat;
-    do @(posedge clk_i); while (in_ready_i !== 1'b1);
-    accepted_o++;
+    op.error = error[0];
+    ops.push_back(op);
   endtask
 
-  // The first beat after a release is presented from the release on, beside at most one register
-  // line. Both must complete at the edge after the synchronizer's three edges.
-  task automatic play_beat_after_reset(input in_beat_t beat);
+  // One line that is not a comment. B, W and R lines join the segment, X and E end it.
+  task automatic parse_line();
+    string line;
+    string hex;
+    int fields;
+    int number;
+    beat_item_t item;
+
+    forever begin
+      if ($fgets(line, file) == 0) fail("stim.txt ends without an E line");
+      line_number++;
+      line = strip(line);
+      if (line.len() != 0 && line[0] != "#") break;
+    end
+    case (line[0])
+      "B": begin
+        fields = $sscanf(line, "B %d %s", number, hex);
+        if (fields != 2 || count_words(
+                line
+            ) != 3 || number < 0 || hex.len() != BeatDigits || !is_lower_hex(
+                hex
+            )) begin
+          fail($sformatf("stim.txt line %0d: bad B line", line_number));
+        end
+        void'($sscanf(hex, "%h", item.beat));
+        item.idle = number;
+        item.line = line_number;
+        beats.push_back(item);
+        parsed++;
+      end
+
+      "W", "R": parse_access(line);
+
+      "X": begin
+        fields = $sscanf(line, "X %d", number);
+        if (fields != 1 || count_words(line) != 2 || number < 2)
+          fail($sformatf("stim.txt line %0d: bad X line", line_number));
+        segment_end = EndReset;
+        end_number  = number;
+      end
+
+      "E": begin
+        fields = $sscanf(line, "E %d", number);
+        if (fields != 1 || count_words(line) != 2 || number < 0)
+          fail($sformatf("stim.txt line %0d: bad E line", line_number));
+        segment_end = EndStop;
+        end_number  = number;
+      end
+
+      default: fail($sformatf("stim.txt line %0d: unknown event", line_number));
+    endcase
+  endtask
+
+  // Parsed up to the beat after beat cur, so that every access placed before it is known
+  task automatic fill();
+    while (beats.size() < 2 && segment_end == EndNone) parse_line();
+  endtask
+
+  // Stream and register port, one cycle at a time. Each cycle is decided at the falling edge, when
+  // in_ready_o and the sink's out_ready_i of the cycle have settled, and driven until the next one.
+  // Beat cur is held back only while an access placed before it is outstanding, so every access
+  // completes after the acceptance of the beat before its own and no later than that of its own.
+  task automatic play_segment();
+    longint      now;
+    longint      due;
+    longint      due_ahead;
+    longint      last_accept;
+    bit          ready;
+    bit          completing;
+    bit          setup;
+    bit          present;
+    bit          accept_now;
+    bit          blocked;
+    bit          blocked_between;
+    bit          has_beat;
+    bit          in_gap;
+    bit          stall_ahead;
+    bit          start;
+    int unsigned ahead;
+    int unsigned later;
+    apb_op_t     flight;
+    apb_op_t     head;
+    string       message;
+
+    now = 0;
+    last_accept = -1;
+    setup = 1'b0;
+    due = beats.size() > 0 ? longint'(beats[0].idle) : 0;
+    while (beats.size() > 0 || ops.size() > 0 || setup) begin
+      @(negedge clk_i);
+      ready = in_ready_i === 1'b1;
+      completing = setup;
+      setup = 1'b0;
+      if (completing) u_apb.drive_access();
+
+      // Beat cur
+      present = 1'b0;
+      if (beats.size() > 0 && now >= due) begin
+        blocked = ops.size() > 0 && ops[0].placed <= cur;
+        blocked_between = blocked && ops[0].between;
+        if (completing && flight.placed <= cur && (flight.between || flight.aim == CycleGap)) begin
+          blocked = 1'b1;
+          blocked_between |= flight.between;
+        end
+        if (blocked_between) begin
+          fail(
+              $sformatf(
+              "stim.txt line %0d: idle too short for the register accesses before it", beats[0].line
+              ));
+        end
+        present = !blocked || !ready;
+      end
+      if (present) begin
+        in_valid_o = 1'b1;
+        in_beat_o  = beats[0].beat;
+      end else if (in_valid_o !== 1'b0) begin
+        in_valid_o = 1'b0;
+        in_beat_o  = random_beat();
+      end
+      accept_now = present && ready;
+
+      // Setup of the next access, which completes in the next cycle. An access between beats
+      // starts in the cycle after the acceptance of the beat before it, as soon as it can.
+      if (!completing && ops.size() > 0) begin
+        head = ops[0];
+        if (head.placed <= cur || (head.placed == cur + 1 && accept_now && !head.between)) begin
+          ahead = head.placed - cur;
+          has_beat = beats.size() > ahead;
+          due_ahead = ahead == 0 ? due : now + 1 + longint'(has_beat ? beats[ahead].idle : 0);
+          later = 0;
+          for (int i = 1; i < ops.size() && ops[i].placed == head.placed; i++) later++;
+
+          // A stopped pipeline whose output is not taken stays stopped in the next cycle
+          stall_ahead = !ready && out_valid_i === 1'b1 && out_ready_i !== 1'b1;
+          in_gap = now + 1 < due_ahead;
+          if (head.between || !has_beat) start = 1'b1;
+          else begin
+            case (head.aim)
+              CycleAccept: start = later > 0 ? !(stall_ahead && in_gap) : !in_gap && !stall_ahead;
+              CycleStall: start = stall_ahead || !in_gap;
+              default: start = !(stall_ahead && in_gap);
+            endcase
+          end
+          if (start) begin
+            u_apb.drive_setup(head);
+            flight = ops.pop_front();
+            setup  = 1'b1;
+          end
+        end
+      end
+      if (!completing && !setup) u_apb.drive_idle();
+
+      @(posedge clk_i);
+      now++;
+      if ((in_ready_i === 1'b1) != ready) begin
+        fail("in_ready_o changed between the falling and the rising edge");
+      end
+      if (completing) begin
+        if (apb_resp_i.pready !== 1'b1) begin
+          fail($sformatf(
+               "stim.txt line %0d: PREADY low in an access phase outside reset", flight.line));
+        end
+        message = u_apb.check_response(flight);
+        if (message != "") fail($sformatf("stim.txt line %0d: %s", flight.line, message));
+        if (flight.placed != cur) begin
+          fail($sformatf(
+               "stim.txt line %0d: completed after %0d beats of the segment, placed before beat %0d",
+               flight.line,
+               cur,
+               flight.placed
+               ));
+        end
+        count(flight, present && ready ? CycleAccept : !ready ? CycleStall : CycleGap);
+      end
+      if (accept_now) begin
+        accepted_o++;
+        cur++;
+        void'(beats.pop_front());
+        fill();
+        last_accept = now - 1;
+        if (beats.size() > 0) due = now + longint'(beats[0].idle);
+      end
+    end
+    u_apb.idle_after_edge();
+    since_accept = now - last_accept - 1;
+  endtask
+
+  // The first beat after a release is presented from the release on, beside at most one access.
+  // Both must complete at the edge after the synchronizer's three edges.
+  task automatic play_beat_after_reset();
     int edges_to_accept;
-    if (apb_queue.size() > 1) begin
+    bit with_access;
+    apb_op_t op;
+    string message;
+
+    with_access = ops.size() > 0 && ops[0].placed == 0;
+    if (ops.size() > 1 && ops[1].placed == 0) begin
       fail($sformatf(
-           "stim.txt line %0d: more than one register line between X and the next beat", line_number
+           "stim.txt line %0d: more than one register line between X and the next beat",
+           beats[0].line
            ));
     end
+    if (with_access) op = ops.pop_front();
     in_valid_o <= 1'b1;
-    in_beat_o  <= beat;
+    in_beat_o  <= beats[0].beat;
     fork
       begin
-        if (apb_queue.size() > 0) run_apb(apb_queue.pop_front(), ResetWaits);
+        if (with_access) begin
+          u_apb.access(op, ResetWaits, message);
+          if (message != "") fail($sformatf("stim.txt line %0d: %s", op.line, message));
+        end
       end
       begin
         edges_to_accept = 0;
@@ -143,45 +391,53 @@ module cpr_eq_tb_stream_source #(
     if (edges_to_accept != ResetSyncEdges + 1) begin
       fail($sformatf(
            "stim.txt line %0d: first beat after reset accepted %0d cycles after release, not %0d",
-           line_number,
+           beats[0].line,
            edges_to_accept - 1,
            ResetSyncEdges
            ));
     end
+    if (with_access) count(op, CycleAccept);
+    void'(beats.pop_front());
+    cur = 1;
+    fill();
+  endtask
+
+  // A reset or the end with no beat since the reset before: the access before E is held through
+  // the synchronizer, and those before X wait until it has passed
+  task automatic play_without_beat_after_reset();
+    bit first;
+    apb_op_t op;
+    string message;
+
+    if (segment_end == EndReset) repeat (ResetSyncEdges + 1) @(posedge clk_i);
+    first = segment_end == EndStop;
+    while (ops.size() > 0) begin
+      op = ops.pop_front();
+      u_apb.access(op, first ? ResetWaits : 0, message);
+      if (message != "") fail($sformatf("stim.txt line %0d: %s", op.line, message));
+      count(op, CycleGap);
+      first = 1'b0;
+    end
   endtask
 
   task automatic play_reset(input int unsigned cycles);
-    int unsigned taken;
     in_valid_o <= 1'b0;
     in_beat_o  <= random_beat();
-    if (after_reset) repeat (ResetSyncEdges + 1) @(posedge clk_i);
-    run_apb_queue(taken);
-    rst_no <= 1'b0;
+    rst_no     <= 1'b0;
     repeat (cycles) @(posedge clk_i);
     rst_no <= 1'b1;
     after_reset = 1'b1;
   endtask
 
   task automatic play_end(input int unsigned idle);
-    int unsigned taken;
     in_valid_o <= 1'b0;
     in_beat_o  <= random_beat();
-    if (after_reset && apb_queue.size() > 0) run_apb(apb_queue.pop_front(), ResetWaits);
-    run_apb_queue(taken);
-    if (taken < idle) repeat (idle - taken) @(posedge clk_i);
+    if (idle > since_accept) repeat (idle - since_accept) @(posedge clk_i);
   endtask
 
   // Stimulus
   initial begin
-    int       file;
-    string    line;
-    string    hex;
-    int       fields;
-    int       number;
-    int       error;
-    apb_op_t  op;
-    in_beat_t beat;
-    bit       ended;
+    string line;
 
     // Reset falls after time 0, so that the asynchronous reset also acts in a two-state simulator
     rst_no = 1'b1;
@@ -193,7 +449,9 @@ module cpr_eq_tb_stream_source #(
     reason_o = '0;
     after_reset = 1'b0;
     line_number = 0;
-    ended = 1'b0;
+    since_accept = 0;
+    foreach (between_kinds[kind]) between_kinds[kind] = 0;
+    foreach (aimed_kinds[aim, kind]) aimed_kinds[aim][kind] = 0;
     #1 rst_no = 1'b0;
     wait (start_i);
     random_state = seed_state(seed_i, 1);
@@ -209,62 +467,21 @@ module cpr_eq_tb_stream_source #(
     rst_no <= 1'b1;
     repeat (ResetSyncEdges) @(posedge clk_i);
 
-    while (!ended) begin
-      if ($fgets(line, file) == 0) fail("stim.txt ends without an E line");
-      line_number++;
-      line = strip(line);
-      if (line.len() == 0 || line[0] == "#") continue;
-      case (line[0])
-        "B": begin
-          fields = $sscanf(line, "B %d %s", number, hex);
-          if (fields != 2 || count_words(
-                  line
-              ) != 3 || number < 0 || hex.len() != BeatDigits || !is_lower_hex(
-                  hex
-              )) begin
-            fail($sformatf("stim.txt line %0d: bad B line", line_number));
-          end
-          void'($sscanf(hex, "%h", beat));
-          if (after_reset) play_beat_after_reset(beat);
-          else play_beat(number, beat);
-          after_reset = 1'b0;
-        end
-
-        "W", "R": begin
-          op.write = line[0] == "W";
-          op.line  = line_number;
-          op.strb  = '0;
-          op.mask  = '0;
-          if (op.write) begin
-            fields = $sscanf(line, "W %h %h %h %d", op.addr, op.data, op.strb, error);
-          end else begin
-            fields = $sscanf(line, "R %h %h %h %d", op.addr, op.data, op.mask, error);
-          end
-          if (fields != 4 || count_words(line) != 5 || !(error inside {0, 1})) begin
-            fail($sformatf("stim.txt line %0d: bad %s line", line_number, line.substr(0, 0)));
-          end
-          op.error = error[0];
-          apb_queue.push_back(op);
-        end
-
-        "X": begin
-          fields = $sscanf(line, "X %d", number);
-          if (fields != 1 || count_words(line) != 2 || number < 2)
-            fail($sformatf("stim.txt line %0d: bad X line", line_number));
-          play_reset(number);
-        end
-
-        "E": begin
-          fields = $sscanf(line, "E %d", number);
-          if (fields != 1 || count_words(line) != 2 || number < 0)
-            fail($sformatf("stim.txt line %0d: bad E line", line_number));
-          play_end(number);
-          ended = 1'b1;
-        end
-
-        default: fail($sformatf("stim.txt line %0d: unknown event", line_number));
-      endcase
+    forever begin
+      segment_end = EndNone;
+      parsed = 0;
+      cur = 0;
+      fill();
+      if (after_reset) begin
+        if (beats.size() > 0) play_beat_after_reset();
+        else play_without_beat_after_reset();
+      end
+      after_reset = 1'b0;
+      play_segment();
+      if (segment_end == EndStop) break;
+      play_reset(end_number);
     end
+    play_end(end_number);
 
     // Nothing but comments after E
     while ($fgets(

@@ -1,5 +1,6 @@
 ../../tb/cpr_tb_pkg.sv
-../../tb/cpr_tb_apb_master.sv
+cpr_eq_tb_pkg.sv
+cpr_eq_tb_apb_master.sv
 cpr_eq_tb_stream_source.sv
 cpr_eq_tb_sink.sv
 cpr_eq_tb_scoreboard.sv

@@ -96,19 +96,21 @@ module tb_cpr_eq_top;
       .apb_req_t (apb_req_t),
       .apb_resp_t(apb_resp_t)
   ) u_source (
-      .clk_i     (clk),
-      .start_i   (started),
-      .seed_i    (seed),
-      .rst_no    (rst_n),
-      .in_valid_o(in_valid),
-      .in_ready_i(in_ready),
-      .in_beat_o (in_beat),
-      .apb_req_o (apb_req),
-      .apb_resp_i(apb_resp),
-      .done_o    (source_done),
-      .accepted_o(accepted),
-      .failed_o  (source_failed),
-      .reason_o  (source_reason)
+      .clk_i      (clk),
+      .start_i    (started),
+      .seed_i     (seed),
+      .rst_no     (rst_n),
+      .in_valid_o (in_valid),
+      .in_ready_i (in_ready),
+      .in_beat_o  (in_beat),
+      .out_valid_i(out_valid),
+      .out_ready_i(out_ready),
+      .apb_req_o  (apb_req),
+      .apb_resp_i (apb_resp),
+      .done_o     (source_done),
+      .accepted_o (accepted),
+      .failed_o   (source_failed),
+      .reason_o   (source_reason)
   );
 
   cpr_eq_tb_sink u_sink (
@@ -173,6 +175,7 @@ module tb_cpr_eq_top;
     $display(
         "tb: %0d cycles, %0d beats accepted, %0d delivered, %0d resets, %0d idle cycles stalled",
         cycle, accepted, delivered, resets, gap_stall_cycles);
+    u_source.print_accesses();
     if (passed) begin
       $display("TEST PASSED %s", case_name);
       $finish;
@@ -331,6 +334,13 @@ module tb_cpr_eq_top;
       apb_resp.pslverr
   ))
   else finish(1'b0, "PSLVERR unknown at the end of an access");
+
+  // The source aims register accesses at stall cycles by this rule. A stopped pipeline held two
+  // beats in its output buffer, so with no delivery it stops again in the next cycle.
+  stall_kept_without_delivery :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      !in_ready && out_valid && !out_ready |=> !in_ready)
+  else finish(1'b0, "in_ready_o rose after a stopped cycle without a delivery");
 
   out_beat_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) out_valid |-> !$isunknown(out_beat))
