@@ -86,13 +86,26 @@ def make_channel(spec, lanes, seed):
 
 # Case builder
 
-class CaseBuilder:
-    """Runs the bit-true and float models event by event and records stim.txt and expect.txt."""
+# Kinds of cycle that an access during traffic can aim to complete in
+AIMS = ("accept", "stall", "gap")
 
-    def __init__(self, name, lanes, sink):
+
+class CaseBuilder:
+    """Runs the bit-true and float models event by event and records stim.txt and expect.txt.
+
+    Between beats, the testbench runs the accesses queued before a beat in idle cycles ahead of it, which the
+    beat's idle count must leave room for. During traffic, each access line also gives the beat it is placed
+    before and the kind of cycle it aims to complete in, and the testbench completes it between the acceptance
+    of the beat before and that of its own beat, while the beats keep their own idle counts."""
+
+    def __init__(self, name, lanes, sink, traffic=False, random_aims=False, aim_seed=0):
         self.name = name
         self.lanes = lanes
         self.sink = sink
+        self.traffic = traffic
+        self.random_aims = random_aims
+        self.aim_rng = np.random.default_rng([aim_seed, 5])
+        self.aim = None  # aim of the accesses of the step being run, None for the default
         self.eq = em.Equalizer(lanes)
         self.fq = em.Equalizer(lanes, float_mode=True)
         self.stim = [f"# {name}, written by dv/eq/model/make_cases.py"]
@@ -119,7 +132,7 @@ class CaseBuilder:
         self.fq.write(addr, data, strb)
         if expect_err is not None and expect_err != err:
             raise AssertionError(f"{self.name}: write {addr:03x} answers {err}, case expects {expect_err}")
-        self.queue.append(f"W {addr:03x} {data:08x} {strb:x} {err}")
+        self.queue.append((f"W {addr:03x} {data:08x} {strb:x} {err}", self.aim))
         return err
 
     def read(self, addr, expect=None, mask=0xFFFF_FFFF):
@@ -130,7 +143,7 @@ class CaseBuilder:
             mask = 0
         if expect is not None and (data & mask) != (expect & mask):
             raise AssertionError(f"{self.name}: read {addr:03x} gives {data:08x}, case expects {expect:08x}")
-        self.queue.append(f"R {addr:03x} {data:08x} {mask:08x} {err}")
+        self.queue.append((f"R {addr:03x} {data:08x} {mask:08x} {err}", self.aim))
         return data, err
 
     def tap_write(self, index, re=None, im=None, expect_err=None):
@@ -150,6 +163,27 @@ class CaseBuilder:
     def command(self, tap_reset=False, clear=False, strb=0xF):
         self.write(em.ADDR_COMMAND, int(bool(tap_reset)) | (int(bool(clear)) << 1), strb)
 
+    def default_aim(self, last_before_beat):
+        """Only the last access before a beat can complete with it. In a script it does so, and in the soak it
+        aims at any kind."""
+        if not last_before_beat:
+            return str(self.aim_rng.choice(AIMS[1:]))
+        if self.random_aims:
+            return str(self.aim_rng.choice(AIMS))
+        return "accept"
+
+    def flush(self, beat_follows):
+        placed = len(self.segments[-1])
+        for index, (line, aim) in enumerate(self.queue):
+            if self.traffic:
+                if self.after_reset and beat_follows:
+                    aim = "accept"
+                elif aim is None:
+                    aim = self.default_aim(beat_follows and index == len(self.queue) - 1)
+                line = f"{line} {placed} {aim}"
+            self.stim.append(line)
+        self.queue = []
+
     # Beats and resets
 
     def beat(self, x, y, idle=0, channel_beat=-1):
@@ -157,11 +191,12 @@ class CaseBuilder:
             if len(self.queue) > 1:
                 raise ValueError(f"{self.name}: at most one access may run with the first beat after a reset")
             idle = 0
+        elif self.traffic:
+            idle = max(idle, self.next_idle)
         else:
             idle = max(idle, self.next_idle, 2 * len(self.queue))
         self.next_idle = 0
-        self.stim.extend(self.queue)
-        self.queue = []
+        self.flush(beat_follows=True)
         self.stim.append(f"B {idle} {em.pack_in_beat(x, y)}")
         ox, oy = self.eq.beat(x, y)
         fx, fy = self.fq.beat(x, y)
@@ -182,9 +217,9 @@ class CaseBuilder:
     def reset(self, cycles=4, drain=True):
         if self.after_reset:
             raise ValueError(f"{self.name}: a reset needs a beat after the one before")
-        if self.sink != "always":
-            # Without a drain, which beats are still in flight depends on the sink, so every accepted beat
-            # stays expected and the scoreboard accepts a tail cut off in flight
+        if self.sink != "always" or self.traffic:
+            # Without a drain, which beats are still in flight depends on the sink and on where the accesses
+            # fell, so every accepted beat stays expected and the scoreboard accepts a tail cut off in flight
             while drain and len(self.queue) < DRAIN_READS:
                 self.read(em.ADDR_ID)
         elif self.edges:
@@ -194,8 +229,7 @@ class CaseBuilder:
             for index, edge in zip(self.segments[-1], self.edges):
                 if edge + em.LATENCY > cut:
                     self.delivered[index] = False
-        self.stim.extend(self.queue)
-        self.queue = []
+        self.flush(beat_follows=False)
         self.stim.append(f"X {cycles}")
         self.eq.reset()
         self.fq.reset()
@@ -207,8 +241,7 @@ class CaseBuilder:
     def finish(self, idle=16):
         if self.after_reset:
             raise ValueError(f"{self.name}: the stimulus must not end right after a reset")
-        self.stim.extend(self.queue)
-        self.queue = []
+        self.flush(beat_follows=False)
         self.stim.append(f"E {idle}")
         expect = []
         for number_, segment in enumerate(self.segments):
@@ -292,7 +325,11 @@ class Runner:
         self.lanes = em.LANES
         self.cfg = dict(CFG_DEFAULTS, seed=self.seed)
         self.cfg.update(definition.get("cfg", {}))
-        self.builder = CaseBuilder(self.name, self.lanes, self.cfg["sink"])
+        accesses = definition.get("accesses", "between_beats")
+        if accesses not in ("between_beats", "during_traffic"):
+            raise ValueError(f"{self.name}: accesses must be between_beats or during_traffic")
+        self.builder = CaseBuilder(self.name, self.lanes, self.cfg["sink"], traffic=accesses == "during_traffic",
+                                   random_aims="soak" in definition, aim_seed=self.seed)
         self.chan = make_channel(definition["channel"], self.lanes, self.seed)
         self.nbeats = len(self.chan["x"]) // (2 * self.lanes)
         self.cursor = 0
@@ -317,6 +354,15 @@ class Runner:
         self.cursor += 1
 
     def run_step(self, step):
+        outer = self.builder.aim
+        aim = step.get("aim", outer)
+        if aim is not None and aim not in AIMS:
+            raise ValueError(f"{self.name}: aim must be one of {', '.join(AIMS)}")
+        self.builder.aim = aim
+        self.run_one(step)
+        self.builder.aim = outer
+
+    def run_one(self, step):
         b = self.builder
         op = step["op"]
         if op == "beats":
