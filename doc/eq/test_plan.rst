@@ -14,9 +14,32 @@ noise, frequency offset, a polarization rotation at a given rate and loss of sig
 Top-level cases
 ---------------
 
-Register accesses run in idle input cycles between beats, so the model knows how many beats were accepted
-before each of them. The access that runs in the first cycle after a reset completes in the same cycle as the
-first beat and counts as made before it. The last column names the sink, which drives ``out_ready_i``.
+Every register access of a case is placed by the number of beats accepted before it, as the specification
+counts it. An access placed before beat m completes after the cycle in which beat m - 1 is accepted and no later
+than the cycle in which beat m is accepted, and the model applies it between those two beats. Its expected
+values therefore do not depend on where in that span it completes.
+
+Most cases run their accesses between beats, in idle input cycles ahead of the beat, and the case writer
+lengthens the gap so that they fit. The access that runs in the first cycle after a reset completes in the
+same cycle as the first beat and counts as made before it.
+
+The cases ``soak_mixed``, ``freeze_tap_read_write``, ``pending_tap_write_and_reset``,
+``register_switch_cma_dd_qpsk``, ``register_switch_cma_dd_16qam``, ``modulation_switch`` and
+``gap_stall_same_a``, ``_b`` and ``_c`` run their accesses during traffic (``"accesses": "during_traffic"`` in
+the definition). The beats keep their own gaps, and each access completes in the cycle of an accepted beat, in
+a stall cycle (``in_ready_o`` low, with or without a beat waiting) or in a gap cycle (no beat offered while the
+pipeline advances). Its stimulus line names the beat it is placed before and the kind of cycle it aims at. The
+source holds a beat back only while an access placed before it is outstanding, and never otherwise waits for
+the register port. A stall is aimed at only when it is certain, which is when the pipeline stopped in the
+cycle before and the sink took nothing, because the full output buffer then stays full. When the aimed kind
+does not come within the placement span, for example because the sink never stalls, the access completes
+anyway, and the testbench prints how many accesses of each aim completed in each kind of cycle. In a script
+the last access before a beat aims at that beat, so that the requests that meet (a tap reset with a report
+beat or with a window's last beat, a tap write with a beat) run as the specification lists them. A step can
+set its own aim (``"aim"``), and the soak draws every aim at random. Drain reads before each reset keep every
+accepted beat expected in these cases.
+
+The last column names the sink, which drives ``out_ready_i``.
 
 ============================= =================================================================== ==========
 Case                          What it shows                                                       Sink
@@ -58,9 +81,32 @@ soak_mixed                    30,000 beats mixing backpressure, gaps, mode switc
                               cycle watchdog.
 ============================= =================================================================== ==========
 
+Stimulus file
+~~~~~~~~~~~~~
+
+The case writer gives the testbench ``stim.txt``, ``expect.txt`` (one output beat a line, and ``X`` at each
+reset) and ``case.cfg`` (the sink and the watchdog). Numbers in ``stim.txt`` are hexadecimal except for counts
+and the error flag. Lines starting with ``#`` are comments.
+
+============================================ ===================================================================
+Line                                         Meaning
+============================================ ===================================================================
+``B IDLE BEAT``                              a beat, offered after IDLE idle cycles that follow the acceptance of
+                                             the beat before
+``W ADDR DATA STRB ERR``                     a write between beats, with its expected PSLVERR
+``R ADDR DATA MASK ERR``                     a read between beats, with its expected data under MASK
+``W ADDR DATA STRB ERR BEAT AIM``            a write during traffic, placed before beat BEAT of the reset
+                                             segment (counted from 0) and aimed at ``accept``, ``stall`` or
+                                             ``gap``
+``R ADDR DATA MASK ERR BEAT AIM``            a read during traffic, as above
+``X CYCLES``                                 a reset held for CYCLES cycles
+``E IDLE``                                   the end, IDLE cycles after the last beat
+============================================ ===================================================================
+
 The testbench also checks at the ports that ``in_ready_o``, ``out_valid_o`` and ``PREADY`` are low in
-reset and rise after the third edge of the release, that a waiting beat stays valid and stable, and that no
-control output is unknown after reset. The scoreboard fails a reset segment that lost more beats than the
+reset and rise after the third edge of the release, that a waiting beat stays valid and stable, that a
+stopped pipeline stays stopped in the next cycle when the sink took nothing, and that no control output is
+unknown after reset. Every access during traffic must complete within its placement span. The scoreboard fails a reset segment that lost more beats than the
 pipeline and the buffer can hold.
 
 Targets

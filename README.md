@@ -256,9 +256,6 @@ cover the engine only.
   products by the constant taps of that proof are no longer folded before the solver, and it ran in 3.5
   minutes on the FIR before. The case writer, the model's target tests (4 minutes) and the two coverage
   builds take most of the rest.
-- Register accesses in the top-level cases run between beats, apart from the one that runs with the first
-  beat after each reset. An access that completes in the cycle of any other accepted beat is checked only by
-  the unit testbenches of the registers, the ingress and the tap bank.
 
 ## Known issues
 
