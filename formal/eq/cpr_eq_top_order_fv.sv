@@ -37,10 +37,11 @@ module cpr_eq_top_order_fv
   // Rising clock edges from the release of rst_ni to the first cycle that may accept
   localparam int unsigned ReleaseEdges = 3;
 
-  // The FIR's local tap copies with the centre spike, in its own layout of real part, difference and sum
+  // The FIR's local tap copies, one a lane, with the centre spike, in its own layout of real part,
+  // difference and sum
   localparam int unsigned GaussWidth = TapWidth + 2 * (TapWidth + 1);
-  localparam int unsigned FirGroups = (Lanes + 3) / 4;
-  localparam int unsigned SpikeWidth = FirGroups * Filters * Taps * GaussWidth;
+  localparam int unsigned FirCopies = Lanes;
+  localparam int unsigned SpikeWidth = FirCopies * Filters * Taps * GaussWidth;
 
   typedef logic [CountWidth-1:0] count_t;
 
@@ -49,9 +50,9 @@ module cpr_eq_top_order_fv
     logic [GaussWidth-1:0] unity;
     unity = {tap_t'(1 << TapFrac), (TapWidth + 1)'(-(1 << TapFrac)), (TapWidth + 1)'(1 << TapFrac)};
     bits = '0;
-    for (int group = 0; group < FirGroups; group++) begin
-      bits[((group*Filters+FilterXX)*Taps+Centre)*GaussWidth+:GaussWidth] = unity;
-      bits[((group*Filters+FilterYY)*Taps+Centre)*GaussWidth+:GaussWidth] = unity;
+    for (int copy = 0; copy < FirCopies; copy++) begin
+      bits[((copy*Filters+FilterXX)*Taps+Centre)*GaussWidth+:GaussWidth] = unity;
+      bits[((copy*Filters+FilterYY)*Taps+Centre)*GaussWidth+:GaussWidth] = unity;
     end
     return bits;
   endfunction

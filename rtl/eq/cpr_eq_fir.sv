@@ -1,11 +1,11 @@
 // Butterfly FIR, four complex filters of N taps on 2L outputs
 //
 // We form every complex product in the three-multiply form, (a + jb)(c + jd) = (k1 - k3) + j(k1 + k2) with
-// k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). Stage 1 registers the pre-added taps and samples as local
-// copies per group of lanes. Stage 2 adds the products of each input polarization into a partial sum of its
-// own, which keeps the adder tree and its carry network short, and stage 3 adds the two halves into the real
-// and imaginary parts. Stage 4 only holds the output, which gives placement a free cycle to carry it to the
-// output unit and the tracker.
+// k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). Stage 1 registers the pre-added taps and samples as a local
+// copy for every product they feed. Stage 2 adds the products of each input polarization into a partial sum
+// of its own, which keeps the adder tree and its carry network short, and stage 3 adds the two halves into
+// the real and imaginary parts. Stage 4 only holds the output, which gives placement a free cycle to carry it
+// to the output unit and the tracker.
 module cpr_eq_fir #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT
 ) (
@@ -27,16 +27,16 @@ module cpr_eq_fir #(
   localparam int unsigned Taps = CFG.taps;
   localparam int unsigned WindowSamples = 2 * Lanes + Taps - 2;
   localparam int unsigned Stages = LatencyFir;
-  // Each tap bit of a local copy feeds one product per lane of its group, so four lanes keep its load to
-  // a few dozen pins.
-  localparam int unsigned LanesPerGroup = 4;
-  localparam int unsigned Groups = (Lanes + LanesPerGroup - 1) / LanesPerGroup;
-  // A sample bit feeds every tap bit of its products, so its copies serve two lanes each.
-  localparam int unsigned LanesPerPair = 2;
-  localparam int unsigned Pairs = Lanes / LanesPerPair;
-  // Window elements that the lanes of one pair read
-  localparam int unsigned PairSamples = 2 * LanesPerPair + Taps - 2;
   localparam int unsigned Polarizations = 2;
+
+  // Every lane keeps its own tap copy, and its own sample copy for each output polarization, so that each
+  // register bit feeds a single multiply. Synthesis leaves the buffers of a large load to layout, and a
+  // copy that four lanes share puts about a nanosecond of unbuffered slew ahead of the first adder. The
+  // copies hold 133,056 register bits at 48 lanes. All of them load at the same advance, so every lane of
+  // a beat meets the same taps.
+  //
+  // Tap k of lane n reads window element 2n + N - 1 - k.
+  localparam int unsigned NewestOffset = Taps - 1;
 
   typedef logic signed [SampleWidth:0] sample_sum_t;
   typedef logic signed [TapWidth:0] tap_sum_t;
@@ -57,7 +57,7 @@ module cpr_eq_fir #(
 
   typedef gauss_tap_t [Filters-1:0][Taps-1:0] tap_set_t;
   typedef gauss_sample_t [WindowSamples-1:0] sample_window_t;
-  typedef gauss_sample_t [PairSamples-1:0] pair_window_t;
+  typedef gauss_sample_t [Taps-1:0] lane_window_t;
 
   // The three product sums of one output, re = common - real_term and im = common + imag_term
   typedef struct packed {
@@ -94,9 +94,9 @@ module cpr_eq_fir #(
 
   tap_set_t tap_d;
   // Synthesis would merge equal registers, so keep marks each local copy as its own.
-  (* keep *) tap_set_t [Groups-1:0] tap_q;
+  (* keep *) tap_set_t [Lanes-1:0] tap_q;
   sample_window_t [Polarizations-1:0] sample_d;
-  (* keep *) pair_window_t [Pairs-1:0][Polarizations-1:0] sample_q;
+  (* keep *) lane_window_t [Lanes-1:0][Polarizations-1:0][Polarizations-1:0] sample_q;
 
   lane_partials_t [Lanes-1:0] partial_d;
   lane_partials_t [Lanes-1:0] partial_q;
@@ -128,16 +128,16 @@ module cpr_eq_fir #(
     end
   end
 
-  // Pair p reads window elements from 2 * LanesPerPair * p on.
+  // Tap copies by lane, sample copies by lane and output polarization
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      for (int group = 0; group < Groups; group++) begin
-        tap_q[group] <= tap_d;
-      end
-      for (int pair = 0; pair < Pairs; pair++) begin
-        for (int source = 0; source < Polarizations; source++) begin
-          for (int offset = 0; offset < PairSamples; offset++) begin
-            sample_q[pair][source][offset] <= sample_d[source][2*LanesPerPair*pair+offset];
+      for (int lane = 0; lane < Lanes; lane++) begin
+        tap_q[lane] <= tap_d;
+        for (int target = 0; target < Polarizations; target++) begin
+          for (int source = 0; source < Polarizations; source++) begin
+            for (int k = 0; k < Taps; k++) begin
+              sample_q[lane][target][source][k] <= sample_d[source][2*lane+NewestOffset-k];
+            end
           end
         end
       end
@@ -145,8 +145,7 @@ module cpr_eq_fir #(
   end
 
   // Stage 2: partial sums of products by input polarization
-  // Filter 2p + q takes input polarization q into output polarization p, and tap k of lane n reads window
-  // element 2n + N - 1 - k.
+  // Filter 2p + q takes input polarization q into output polarization p.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       for (int target = 0; target < Polarizations; target++) begin
@@ -155,8 +154,8 @@ module cpr_eq_fir #(
           for (int k = 0; k < Taps; k++) begin
             gauss_tap_t tap;
             gauss_sample_t sample;
-            tap = tap_q[lane/LanesPerGroup][Polarizations*target+source][k];
-            sample = sample_q[lane/LanesPerPair][source][2*(lane%LanesPerPair)+Taps-1-k];
+            tap = tap_q[lane][Polarizations*target+source][k];
+            sample = sample_q[lane][target][source][k];
             partial_d[lane][target][source].common += product(full_t'(tap.re), full_t'(sample.sum));
             partial_d[lane][target][source].imag_term += product(
                 full_t'(tap.diff), full_t'(sample.re)
@@ -211,10 +210,6 @@ module cpr_eq_fir #(
 
   // Assertions
 `ifndef SYNTHESIS
-  if (Lanes % LanesPerPair != 0) begin : g_lanes_check
-    $error("cpr_eq_fir: the lane count must be even");
-  end
-
   // The disable terms read the reset as a plain signal, which Verilator takes for a synchronous use
   // verilator lint_off SYNCASYNCNET
   info_t [Stages-1:0] shadow_q;
@@ -246,20 +241,32 @@ module cpr_eq_fir #(
       tap_d
   ));
 
-  for (genvar pair = 0; pair < Pairs; pair++) begin : g_sample_checks
-    for (genvar source = 0; source < Polarizations; source++) begin : g_source
-      a_samples_at_advance :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          advance_i && info_i.valid |=> sample_q[pair][source] == $past(
-          sample_d[source][2*LanesPerPair*pair+:PairSamples]
-      ));
+  lane_window_t [Lanes-1:0][Polarizations-1:0] sample_expected;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int source = 0; source < Polarizations; source++) begin
+        for (int k = 0; k < Taps; k++) begin
+          sample_expected[lane][source][k] = sample_d[source][2*lane+NewestOffset-k];
+        end
+      end
     end
   end
 
-  for (genvar group = 1; group < Groups; group++) begin : g_copy_checks
-    a_copies_agree :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        info_q[0].valid |-> tap_q[group] == tap_q[0]);
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_copy_checks
+    for (genvar target = 0; target < Polarizations; target++) begin : g_target
+      a_samples_at_advance :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          advance_i && info_i.valid |=> sample_q[lane][target] == $past(
+          sample_expected[lane]
+      ));
+    end
+
+    if (lane > 0) begin : g_tap_copy
+      a_copies_agree :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          info_q[0].valid |-> tap_q[lane] == tap_q[0]);
+    end
   end
   // verilator lint_on SYNCASYNCNET
 `endif
