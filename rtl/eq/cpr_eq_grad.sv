@@ -23,6 +23,7 @@ module cpr_eq_grad #(
     input cpr_eq_pkg::cplx8_t [2*cpr_eq_pkg::subset_pairs(CFG.lanes)-1:0] out_y_i,
     input cpr_eq_pkg::angle_t theta_diff_i,
     input cpr_eq_pkg::angle_t omega_i,
+    input logic moved_i,
     output logic result_valid_o,
     output cpr_eq_pkg::window_result_t result_o,
     output cpr_eq_pkg::cplx_grad_t [cpr_eq_pkg::Filters-1:0][CFG.taps-1:0] grad_o
@@ -582,6 +583,7 @@ module cpr_eq_grad #(
         result_q.omega <= omega_q;
         reinit_last_q <= reinit;
       end
+      if (moved_i) reinit_last_q <= 1'b1;
     end
   end
 
