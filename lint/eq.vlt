@@ -6,3 +6,7 @@ lint_off -rule UNUSEDPARAM -file "*/cpr_pkg.sv"
 
 // The layout configuration is read only by the layout build
 lint_off -rule UNUSEDPARAM -file "*/cpr_eq_pkg.sv" -match "*CPR_EQ_CFG_LAYOUT*"
+
+// The register block reads only the loss-of-signal, reload, reinitialization, error power and omega fields of
+// a window's report until its SHIFT_COUNT and CENTROID registers read the row-centring fields
+lint_off -rule UNUSEDSIGNAL -file "*/cpr_eq_regs.sv" -match "*report_i*"

@@ -16,5 +16,6 @@ cpr_eq_output.sv
 cpr_eq_tracker.sv
 cpr_eq_error.sv
 cpr_eq_grad.sv
+cpr_eq_centroid.sv
 cpr_eq_taps.sv
 cpr_eq_top.sv

@@ -11,6 +11,14 @@ package cpr_eq_pkg;
   localparam cpr_eq_cfg_t CPR_EQ_CFG_DEFAULT = '{lanes: 48, taps: 11, k_update: 56};
   localparam cpr_eq_cfg_t CPR_EQ_CFG_LAYOUT = '{lanes: 12, taps: 11, k_update: 56};
 
+  // The row-centring widths hold up to 15 taps, and the centre tap falls on an even sample only when
+  // taps mod 4 is 3
+  localparam int unsigned TapsMax = 15;
+
+  function automatic bit taps_valid(int unsigned taps);
+    return taps % 4 == 3 && taps <= TapsMax;
+  endfunction
+
   // Adaptation subset: lanes 6i and 6i+1 of every group of six
   localparam int unsigned SubsetSpacing = 6;
 
@@ -44,6 +52,7 @@ package cpr_eq_pkg;
   localparam int unsigned CountWidth = 16;  // event counters, saturating
   localparam int unsigned CentreLimitWidth = 6;  // row-centring limits, quarter taps
   localparam int unsigned CentroidWidth = 16;  // centroid readback, 2^-8 tap
+  localparam int unsigned CentroidFrac = 8;
   localparam int unsigned BeatCountWidth = 32;
   localparam int unsigned WindowLogMin = 6;  // G = 2^(WindowLogMin + WINDOW.GLOG)
   localparam int unsigned WindowLogMax = 10;
@@ -187,7 +196,7 @@ package cpr_eq_pkg;
   typedef struct packed {
     logic valid;
     logic first;  // first beat of an accumulation window
-    logic last;  // last beat of an accumulation window
+    logic last;   // last beat of an accumulation window
   } info_t;
 
   // One window's results, from the correlator to the tap bank
@@ -203,6 +212,24 @@ package cpr_eq_pkg;
 
   // Monitor report of one window, from the tap bank to the registers at the window's report beat
   typedef logic signed [CentroidWidth-1:0] centroid_t;
+
+  // Row-centring measurement of one window, from the centroid unit to the tap bank
+  localparam int unsigned CentreQuantShift = 4;  // q = T >>> 4
+  localparam int unsigned EnergyWidth = 20;  // E of a row, unsigned
+  localparam int unsigned MomentWidth = 24;  // M of a row, signed
+  localparam int unsigned CentreDiffWidth = 42;  // D_c = M_Y E_X - M_X E_Y, signed
+  localparam int unsigned EnergyProductWidth = 2 * EnergyWidth;
+
+  typedef struct packed {
+    logic [EnergyWidth-1:0] energy_x;
+    logic moment_x_negative;
+    logic [MomentWidth-1:0] moment_x_abs;
+    logic diff_negative;
+    logic [CentreDiffWidth-1:0] diff_abs;
+    logic [EnergyProductWidth-1:0] energy_product;
+    centroid_t centroid_x;
+    centroid_t centroid_y;
+  } centre_measure_t;
 
   typedef struct packed {
     logic los;

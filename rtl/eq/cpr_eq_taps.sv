@@ -1,11 +1,12 @@
 // Tap bank
 //
 // The 4N tap accumulators, the update of each adapting window and the tap register that the FIR reads. A
-// window's result is copied once per tap as it arrives, and the update then takes eight more cycles:
+// window's result is copied once per tap as it arrives, and the update then takes nine more cycles:
 // leakage, step sum, rounded step, subtract and saturation, the turn products in two halves, their sum, the
-// rounded turn, and the Y row rebuilt or turned. It waits as the one pending set until the window's report
-// beat loads it. The FIR's tap register takes the rounded accumulators at every accepted beat, so a change
-// made during a stall only reaches the beats that come after it.
+// rounded turn, the Y row rebuilt or turned, and the row move. It waits as the one pending set until the
+// window's report beat loads it. The FIR's tap register takes the rounded accumulators at every accepted
+// beat, so a change made during a stall only reaches the beats that come after it. The row-centring
+// measurement reads that register after the window's last beat, and its decision runs beside the step.
 module cpr_eq_taps #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT
 ) (
@@ -33,7 +34,8 @@ module cpr_eq_taps #(
     output cpr_eq_pkg::cplx_tap_t [cpr_eq_pkg::Filters-1:0][CFG.taps-1:0] taps_o,
     output logic report_valid_o,
     output cpr_eq_pkg::report_t report_o,
-    output logic auto_restart_o
+    output logic auto_restart_o,
+    output logic moved_o
 );
 
   import cpr_eq_pkg::*;
@@ -52,7 +54,13 @@ module cpr_eq_taps #(
   localparam int unsigned WideWidth = StepWidth + 1;
   localparam int unsigned TurnShiftBase = 15;
   localparam int unsigned TapRoundShift = AccWidth - TapWidth;
-  localparam int unsigned FormStages = 8;
+  localparam int unsigned FormStages = LatencyForm;
+  localparam int unsigned LimitSplit = EnergyProductWidth / 2;
+  localparam int unsigned LimitXWidth = CentreLimitWidth + EnergyWidth;
+  localparam int unsigned LimitPartWidth = CentreLimitWidth + LimitSplit;
+  localparam int unsigned LimitYWidth = CentreLimitWidth + EnergyProductWidth;
+  localparam int unsigned MoveTaps = 2;
+  localparam logic [CentreLimitWidth-1:0] CentreLimitMin = 4;
 
   // Forming stages, by the bit of form_stage_q that moves them
   localparam int unsigned StageLeak = 0;
@@ -63,6 +71,7 @@ module cpr_eq_taps #(
   localparam int unsigned StageTurnSum = 5;
   localparam int unsigned StageTurnShift = 6;
   localparam int unsigned StageRow = 7;
+  localparam int unsigned StageMove = 8;
 
   typedef cplx_acc_t [TapCount-1:0] bank_t;
   typedef cplx_tap_t [TapCount-1:0] tap_bank_t;
@@ -94,6 +103,10 @@ module cpr_eq_taps #(
   } cplx_row_wide_t;
   typedef logic signed [WideWidth-1:0] wide_t;
   typedef logic signed [TapWidth:0] tap_wide_t;
+  typedef logic [CentreLimitWidth-1:0] limit_t;
+  typedef logic [LimitXWidth-1:0] limit_x_t;
+  typedef logic [LimitPartWidth-1:0] limit_part_t;
+  typedef logic [LimitYWidth-1:0] limit_y_t;
 
   // Settings of the step, one copy per tap
   typedef struct packed {
@@ -112,6 +125,25 @@ module cpr_eq_taps #(
     angle_t dtheta;
   } row_control_t;
 
+  // Row centring of the window: whether it may move a row, and its limits in quarter taps
+  typedef struct packed {
+    logic   allow;
+    limit_t limit_x;
+    limit_t limit_y;
+  } centre_control_t;
+
+  // Decided move, and one copy per tap for the move stage
+  typedef struct packed {
+    logic both;  // rule 1, all four filters
+    logic y_row;  // rule 2, filters YX and YY
+    logic earlier;  // to H(k + 2), else to H(k - 2)
+  } move_t;
+
+  typedef struct packed {
+    logic shift;
+    logic earlier;
+  } move_control_t;
+
   function automatic bank_t centre_spike();
     bank_t bank;
     bank = '0;
@@ -126,6 +158,18 @@ module cpr_eq_taps #(
   localparam acc_t AccMin = {1'b1, {(AccWidth - 1) {1'b0}}};
   localparam tap_t TapMax = {1'b0, {(TapWidth - 1) {1'b1}}};
   localparam logic signed [AccWidth:0] TapHalf = 1 <<< (TapRoundShift - 1);
+
+  function automatic limit_t centre_limit(limit_t value);
+    return (value < CentreLimitMin) ? CentreLimitMin : value;
+  endfunction
+
+  // Accumulator k of the pending set after a move of two taps, zero where the source lies outside the row
+  function automatic cplx_acc_t moved_of(bank_t bank, int unsigned index, logic earlier);
+    int unsigned tap;
+    tap = index % Taps;
+    if (earlier) return (tap + MoveTaps < Taps) ? bank[index+MoveTaps] : '0;
+    return (tap >= MoveTaps) ? bank[index-MoveTaps] : '0;
+  endfunction
 
   function automatic acc_t saturate(wide_t value);
     if (value > wide_t'(AccMax)) return AccMax;
@@ -202,6 +246,20 @@ module cpr_eq_taps #(
   logic report_held_q;
   report_t report_q;
 
+  logic measure_start;
+  logic measure_done;
+  centre_measure_t measure;
+  centre_control_t centre_control_d;
+  centre_control_t centre_control_q;
+  limit_x_t limit_x_q;
+  limit_part_t [1:0] limit_y_parts_q;
+  limit_y_t limit_y_q;
+  logic rule_x_q;
+  logic rule_y_q;
+  move_t move_q;
+  (* keep *) move_control_t [TapCount-1:0] move_control_q;
+  logic moved_q;
+
   logic [FormStages-1:0] form_stage_q;
   shift_t step_shift;
   shift_t turn_shift;
@@ -267,7 +325,7 @@ module cpr_eq_taps #(
       end else if (tap_reset_i && pending_q) begin
         replace_q <= 1'b1;
       end
-      if (accept_last_i && !window_i.settings.freeze) begin
+      if (measure_start) begin
         pending_q <= 1'b1;
       end
 
@@ -278,14 +336,17 @@ module cpr_eq_taps #(
             reload: result_i.reload,
             reinit: result_i.reinit,
             shift: 1'b0,
-            measured: 1'b0,
-            centroid_x: '0,
-            centroid_y: '0,
+            measured: !result_i.window.settings.freeze,
+            centroid_x: result_i.window.settings.freeze ? '0 : measure.centroid_x,
+            centroid_y: result_i.window.settings.freeze ? '0 : measure.centroid_y,
             error_power: result_i.error_power,
             omega: result_i.omega
         };
       end else if (accept_report_i) begin
         report_held_q <= 1'b0;
+      end
+      if (form_stage_q[StageMove]) begin
+        report_q.shift <= moved_q;
       end
     end
   end
@@ -295,6 +356,20 @@ module cpr_eq_taps #(
   assign report_o = report_q;
   assign auto_restart_o = tap_reset_i ||
       (report_valid_o && (report_q.los || report_q.reload || report_q.reinit));
+
+  // Row-centring measurement, on the taps after the last beat of a window that adapts
+  assign measure_start = accept_last_i && !window_i.settings.freeze;
+
+  cpr_eq_centroid #(
+      .CFG(CFG)
+  ) u_centroid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(measure_start),
+      .taps_i(taps_q),
+      .done_o(measure_done),
+      .measure_o(measure)
+  );
 
   // Settings of the window, decoded and copied per tap
   always_comb begin
@@ -316,6 +391,11 @@ module cpr_eq_taps #(
 
     leak_half_d = step_control_d.leak_on ?
         (leak_wide_t'(1) <<< (result_i.window.settings.lambda - 1)) : leak_wide_t'(0);
+
+    centre_control_d.allow = result_i.window.settings.centre && !result_i.window.settings.freeze &&
+        !result_i.los && !result_i.reload && !result_i.reinit;
+    centre_control_d.limit_x = centre_limit(result_i.window.settings.centre_tc);
+    centre_control_d.limit_y = centre_limit(result_i.window.settings.centre_td);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -326,6 +406,7 @@ module cpr_eq_taps #(
       step_control_q   <= '0;
       row_control_q    <= '0;
       leak_half_q      <= '0;
+      centre_control_q <= '0;
     end else begin
       form_stage_q <= {
         form_stage_q[FormStages-2:0], result_valid_i && !result_i.window.settings.freeze
@@ -340,6 +421,7 @@ module cpr_eq_taps #(
           row_control_q[index] <= row_control_d;
         end
         leak_half_q <= leak_half_d;
+        centre_control_q <= centre_control_d;
       end
     end
   end
@@ -416,6 +498,12 @@ module cpr_eq_taps #(
           );
         end
       end
+      // Row move of two taps with zero fill
+      for (int index = 0; index < int'(TapCount); index++) begin
+        if (move_control_q[index].shift) begin
+          pending_set_q[index] <= moved_of(pending_set_q, index, move_control_q[index].earlier);
+        end
+      end
     end
   end
 
@@ -445,10 +533,85 @@ module cpr_eq_taps #(
     end
   end
 
+  // Row-centring decision beside the step: the limits, rule 1 and the parts of rule 2's limit, rule 2, then
+  // the move
+  always_ff @(posedge clk_i) begin
+    if (form_stage_q[StageLeak]) begin
+      limit_x_q <= limit_x_t'(centre_control_q.limit_x) * limit_x_t'(measure.energy_x);
+      limit_y_parts_q[0] <= limit_part_t'(centre_control_q.limit_y) *
+          limit_part_t'(measure.energy_product[LimitSplit-1:0]);
+      limit_y_parts_q[1] <= limit_part_t'(centre_control_q.limit_y) *
+          limit_part_t'(measure.energy_product[EnergyProductWidth-1:LimitSplit]);
+    end
+    if (form_stage_q[StageSum]) begin
+      rule_x_q  <= (limit_x_t'(measure.moment_x_abs) << 2) > limit_x_q;
+      limit_y_q <= limit_y_t'(limit_y_parts_q[0]) + (limit_y_t'(limit_y_parts_q[1]) << LimitSplit);
+    end
+    if (form_stage_q[StageShift]) begin
+      rule_y_q <= (limit_y_t'(measure.diff_abs) << 2) > limit_y_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_q <= '0;
+      move_control_q <= '0;
+      moved_q <= 1'b0;
+    end else begin
+      if (form_stage_q[StageStepped]) begin
+        move_q.both <= centre_control_q.allow && rule_x_q;
+        move_q.y_row <= centre_control_q.allow && !rule_x_q && rule_y_q;
+        move_q.earlier <= rule_x_q ? !measure.moment_x_negative : !measure.diff_negative;
+      end
+      for (int index = 0; index < int'(TapCount); index++) begin
+        move_control_q[index].shift <= form_stage_q[StageRow] &&
+            (move_q.both || (move_q.y_row && index >= int'(RowTaps)));
+        move_control_q[index].earlier <= move_q.earlier;
+      end
+      moved_q <= form_stage_q[StageRow] && (move_q.both || move_q.y_row);
+    end
+  end
+
+  assign moved_o = moved_q;
+
   // Assertions
 `ifndef SYNTHESIS
   logic update_seen_q;
   logic formed_q;
+  logic moved_in_window_q;
+
+  // Flags of the last result, which the port only shows in its own cycle
+  typedef struct packed {
+    logic centre;
+    logic freeze;
+    logic los;
+    logic reload;
+    logic reinit;
+  } result_flags_t;
+
+  result_flags_t result_flags_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moved_in_window_q <= 1'b0;
+      result_flags_q <= '0;
+    end else begin
+      if (accept_last_i) begin
+        moved_in_window_q <= 1'b0;
+      end else if (moved_q) begin
+        moved_in_window_q <= 1'b1;
+      end
+      if (result_valid_i) begin
+        result_flags_q <= '{
+            centre: result_i.window.settings.centre,
+            freeze: result_i.window.settings.freeze,
+            los: result_i.los,
+            reload: result_i.reload,
+            reinit: result_i.reinit
+        };
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -518,6 +681,72 @@ module cpr_eq_taps #(
                      form_stage_q[StageTurnShift] |->
                      turn_q[index].re == row_control_q[index].dtheta * pending_set_q[RowTaps+index].im &&
                      turn_q[index].im == row_control_q[index].dtheta * pending_set_q[RowTaps+index].re);
+  end
+
+  // Row centring: the measurement is complete before the decision reads it, one move at most a window, only
+  // in a window whose update steps and which has centring on, and only in the move stage
+  a_measure_before_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   result_valid_i && !result_i.window.settings.freeze |-> measure_done);
+  a_measure_before_move :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) form_stage_q != '0 |-> measure_done);
+  a_no_start_while_forming :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) form_stage_q != '0 |-> !measure_start);
+  a_move_in_move_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) moved_q |-> form_stage_q[StageMove]);
+  a_moved_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) moved_q |=> !moved_q);
+  a_one_move_per_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) moved_q |-> !moved_in_window_q);
+  a_move_only_when_stepping :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   moved_q |-> result_flags_q.centre && !result_flags_q.freeze && !result_flags_q.los &&
+                   !result_flags_q.reload && !result_flags_q.reinit);
+  a_move_one_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(move_q.both && move_q.y_row));
+  a_shift_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   report_valid_o |-> report_q.shift == moved_in_window_q &&
+                   (report_q.measured || !report_q.shift));
+  a_limits_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   form_stage_q[StageShift] |->
+                   longint'(limit_x_q) == longint'(centre_control_q.limit_x) * longint'(measure.energy_x) &&
+                   longint'(limit_y_q) ==
+                   longint'(centre_control_q.limit_y) * longint'(measure.energy_product));
+
+  for (genvar index = 0; index < TapCount; index++) begin : g_move_copies
+    a_move_copies_agree :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     move_control_q[index].shift == (moved_q && (move_q.both || index >= RowTaps)) &&
+                     (!moved_q || move_control_q[index].earlier == move_q.earlier));
+  end
+
+  // The move shifts exactly the moved filters by two taps, fills zeros, and leaves the others alone
+  for (genvar filter = 0; filter < Filters; filter++) begin : g_move_filter
+    for (genvar tap = 0; tap < Taps; tap++) begin : g_move_tap
+      localparam int unsigned Index = filter * Taps + tap;
+      localparam int unsigned Above = (tap + MoveTaps < Taps) ? Index + MoveTaps : Index;
+      localparam int unsigned Below = (tap >= MoveTaps) ? Index - MoveTaps : Index;
+      cplx_acc_t expected;
+
+      always_comb begin
+        expected = pending_set_q[Index];
+        if (move_q.both || (move_q.y_row && filter >= int'(FilterYX))) begin
+          if (move_q.earlier) begin
+            expected = (tap + MoveTaps < Taps) ? pending_set_q[Above] : '0;
+          end else begin
+            expected = (tap >= MoveTaps) ? pending_set_q[Below] : '0;
+          end
+        end
+      end
+
+      a_move_result :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       form_stage_q[StageMove] |=> pending_set_q[Index] == $past(
+          expected
+      ));
+    end
   end
 
   // The step and the turn move each part towards their sign and saturate instead of wrapping

@@ -92,6 +92,7 @@ module cpr_eq_top #(
   logic pending;
   logic report_valid;
   report_t report;
+  logic moved;
 
   // Reset
   cpr_reset_sync u_reset_sync (
@@ -237,6 +238,7 @@ module cpr_eq_top #(
       .out_y_i(error_out_y),
       .theta_diff_i(theta_diff),
       .omega_i(omega),
+      .moved_i(moved),
       .result_valid_o(result_valid),
       .result_o(result),
       .grad_o(grad)
@@ -265,8 +267,14 @@ module cpr_eq_top #(
       .taps_o(taps),
       .report_valid_o(report_valid),
       .report_o(report),
-      .auto_restart_o(auto_restart)
+      .auto_restart_o(auto_restart),
+      .moved_o(moved)
   );
+
+  // Configuration
+  if (!taps_valid(Taps)) begin : g_config_check
+    $error("cpr_eq_top: taps must be 3, 7, 11 or 15");
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -280,8 +288,6 @@ module cpr_eq_top #(
   assert property (@(posedge clk_i)
       LatencyIngress + LatencyFir + LatencyError + LatencyGrad + LatencyForm <= CFG.k_update &&
       CFG.k_update < (1 << WindowLogMin));
-  a_taps_odd_centre :
-  assert property (@(posedge clk_i) Taps % 4 == 3);
 `endif
 
 endmodule

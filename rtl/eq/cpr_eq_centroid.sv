@@ -1,0 +1,375 @@
+// Row-centring measurement of the tap bank
+//
+// A start, at the acceptance of the last beat of a window that adapts, reads the FIR taps one position a
+// cycle and sums the energy E and the moment M of both rows over four stages (read and square, the energy of
+// the position, its weight, the sums). The products of the centroid difference then take four stages in
+// halves, and both centroid readbacks a restoring division of one quotient bit a cycle, in parallel. The
+// results hold from done until the next start, which the tap bank only gives after the window's report beat.
+module cpr_eq_centroid #(
+    parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,
+    input cpr_eq_pkg::cplx_tap_t [cpr_eq_pkg::Filters-1:0][CFG.taps-1:0] taps_i,
+    output logic done_o,
+    output cpr_eq_pkg::centre_measure_t measure_o
+);
+
+  import cpr_eq_pkg::*;
+
+  localparam int unsigned Taps = CFG.taps;
+  localparam int unsigned Centre = (Taps - 1) / 2;
+  localparam int unsigned Rows = 2;
+  localparam int unsigned RowX = 0;
+  localparam int unsigned RowY = 1;
+  localparam int unsigned CrossYX = 0;  // M_Y E_X
+  localparam int unsigned CrossXY = 1;  // M_X E_Y
+  localparam int unsigned Parts = 4;  // re and im of the row's two filters
+  localparam int unsigned QuantWidth = TapWidth - CentreQuantShift;
+  localparam int unsigned SquareWidth = 2 * QuantWidth - 1;
+  localparam int unsigned PositionWidth = SquareWidth + 2;  // e_r(k), up to 2^16
+  localparam int unsigned WeightWidth = $clog2(Centre + 1) + 1;
+  localparam int unsigned WeightedWidth = PositionWidth + WeightWidth;
+  localparam int unsigned EnergySplit = EnergyWidth / 2;
+  localparam int unsigned MomentPartWidth = MomentWidth + EnergySplit + 1;
+  localparam int unsigned CrossWidth = MomentWidth + EnergyWidth + 1;  // M_Y E_X
+  localparam int unsigned CrossDiffWidth = CrossWidth + 1;
+  localparam int unsigned EnergyPartWidth = EnergyWidth + EnergySplit;
+
+  // The quotient 256 |M| / E stays at or below 256 Centre
+  localparam int unsigned QuotientWidth = $clog2((Centre << CentroidFrac) + 1);
+  localparam int unsigned DividendWidth = MomentWidth + CentroidFrac;
+  localparam int unsigned DivisorWidth = EnergyWidth + QuotientWidth - 1;
+  localparam int unsigned RemainderWidth = DividendWidth + 1;
+
+  // Schedule, in cycles counted from the one after the start
+  localparam int unsigned SumFirst = 3;
+  localparam int unsigned Summed = Taps + SumFirst;
+  localparam int unsigned DiffReady = Summed + 4;
+  localparam int unsigned DivideLast = Summed + QuotientWidth;
+  localparam int unsigned CentroidReady = DivideLast + 2;
+  localparam int unsigned Finish = (DiffReady > CentroidReady) ? DiffReady : CentroidReady;
+  localparam int unsigned SequenceWidth = $clog2(Finish + 1);
+
+  typedef logic [SequenceWidth-1:0] count_t;
+  typedef logic signed [QuantWidth-1:0] quant_t;
+  typedef logic [SquareWidth-1:0] square_t;
+  typedef logic [PositionWidth-1:0] position_t;
+  typedef logic signed [WeightWidth-1:0] weight_t;
+  typedef logic signed [WeightedWidth-1:0] weighted_t;
+  typedef logic [EnergyWidth-1:0] energy_t;
+  typedef logic signed [MomentWidth-1:0] moment_t;
+  typedef logic [EnergySplit-1:0] energy_half_t;
+  typedef logic signed [MomentPartWidth-1:0] moment_part_t;
+  typedef logic signed [CrossWidth-1:0] cross_t;
+  typedef logic signed [CrossDiffWidth-1:0] cross_diff_t;
+  typedef logic [EnergyPartWidth-1:0] energy_part_t;
+  typedef logic signed [CentreDiffWidth-1:0] diff_t;
+  typedef logic [DividendWidth-1:0] dividend_t;
+  typedef logic [DivisorWidth-1:0] divisor_t;
+  typedef logic signed [RemainderWidth-1:0] remainder_t;
+  typedef logic [QuotientWidth-1:0] quotient_t;
+
+  typedef struct packed {
+    moment_part_t low;
+    moment_part_t high;
+  } moment_parts_t;
+
+  typedef struct packed {
+    dividend_t remainder;
+    divisor_t divisor;
+    quotient_t quotient;
+    logic negative;
+    logic zero;
+  } divide_t;
+
+  function automatic square_t square_of(tap_t value);
+    quant_t quant;
+    logic signed [SquareWidth:0] wide;
+    quant = quant_t'(value >>> CentreQuantShift);
+    wide  = (SquareWidth + 1)'(quant);
+    return square_t'(wide * wide);
+  endfunction
+
+  // Distance from the centre of the position that the weighing stage holds
+  function automatic weight_t weight_of(count_t count);
+    return weight_t'(int'(count) - int'(Centre) - 2);
+  endfunction
+
+  function automatic moment_parts_t moment_parts_of(moment_t moment, energy_t energy);
+    moment_parts_t parts;
+    parts.low = moment_part_t'(moment) * moment_part_t'({1'b0, energy[EnergySplit-1:0]});
+    parts.high = moment_part_t'(moment) * moment_part_t'({1'b0, energy[EnergyWidth-1:EnergySplit]});
+    return parts;
+  endfunction
+
+  function automatic cross_t cross_of(moment_parts_t parts);
+    return cross_t'(parts.low) + (cross_t'(parts.high) <<< EnergySplit);
+  endfunction
+
+  function automatic moment_t moment_abs(moment_t value);
+    return value[MomentWidth-1] ? -value : value;
+  endfunction
+
+  function automatic divide_t divide_start(moment_t moment, energy_t energy);
+    divide_t state;
+    state.remainder = dividend_t'(moment_abs(moment)) << CentroidFrac;
+    state.divisor = divisor_t'(energy) << (QuotientWidth - 1);
+    state.quotient = '0;
+    state.negative = moment[MomentWidth-1];
+    state.zero = (energy == '0);
+    return state;
+  endfunction
+
+  // One quotient bit, from the highest down
+  function automatic divide_t divide_step(divide_t state);
+    divide_t next;
+    remainder_t trial;
+    next = state;
+    trial = remainder_t'(state.remainder) - remainder_t'(state.divisor);
+    next.quotient = {state.quotient[QuotientWidth-2:0], !trial[RemainderWidth-1]};
+    if (!trial[RemainderWidth-1]) begin
+      next.remainder = dividend_t'(trial);
+    end
+    next.divisor = state.divisor >> 1;
+    return next;
+  endfunction
+
+  function automatic centroid_t centroid_of(quotient_t quotient, logic negative, logic zero);
+    centroid_t value;
+    value = centroid_t'({1'b0, quotient});
+    if (zero) return '0;
+    return negative ? -value : value;
+  endfunction
+
+  logic busy_q;
+  logic done_q;
+  count_t count_q;
+
+  cplx_tap_t [Filters-1:0] column;
+  square_t [Rows-1:0][Parts-1:0] square_q;
+  position_t [Rows-1:0] position_q;
+  position_t [Rows-1:0] weighed_energy_q;
+  weighted_t [Rows-1:0] weighted_q;
+  energy_t [Rows-1:0] energy_q;
+  moment_t [Rows-1:0] moment_q;
+
+  moment_parts_t [1:0] moment_parts_q;
+  energy_part_t [1:0] energy_parts_q;
+  cross_t [1:0] cross_q;
+  cross_diff_t diff_wide;
+  diff_t diff_q;
+  divide_t [Rows-1:0] divide_q;
+  centre_measure_t measure_q;
+
+  // Sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q  <= 1'b0;
+      done_q  <= 1'b0;
+      count_q <= '0;
+    end else if (start_i) begin
+      busy_q  <= 1'b1;
+      done_q  <= 1'b0;
+      count_q <= '0;
+    end else if (busy_q) begin
+      count_q <= count_q + 1'b1;
+      if (count_q == count_t'(Finish - 1)) begin
+        busy_q <= 1'b0;
+        done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign done_o = done_q;
+
+  // Tap position count_q, read and squared
+  always_comb begin
+    column = '0;
+    for (int tap = 0; tap < int'(Taps); tap++) begin
+      for (int filter = 0; filter < int'(Filters); filter++) begin
+        column[filter] |= (count_q == count_t'(tap)) ? taps_i[filter][tap] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && count_q < count_t'(Taps)) begin
+      for (int row = 0; row < int'(Rows); row++) begin
+        for (int filter = 0; filter < 2; filter++) begin
+          square_q[row][2*filter]   <= square_of(column[2*row+filter].re);
+          square_q[row][2*filter+1] <= square_of(column[2*row+filter].im);
+        end
+      end
+    end
+  end
+
+  // Energy of the position, then weighted by its distance from the centre
+  always_ff @(posedge clk_i) begin
+    if (busy_q) begin
+      for (int row = 0; row < int'(Rows); row++) begin
+        position_q[row] <= position_t'(square_q[row][0]) + position_t'(square_q[row][1]) +
+            position_t'(square_q[row][2]) + position_t'(square_q[row][3]);
+        weighed_energy_q[row] <= position_q[row];
+        weighted_q[row] <= weighted_t'($signed(
+            {1'b0, position_q[row]}
+        )) * weighted_t'(weight_of(
+            count_q
+        ));
+      end
+    end
+  end
+
+  // Row sums, cleared by the start
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      energy_q <= '0;
+      moment_q <= '0;
+    end else if (busy_q && count_q >= count_t'(SumFirst) && count_q < count_t'(Summed)) begin
+      for (int row = 0; row < int'(Rows); row++) begin
+        energy_q[row] <= energy_q[row] + energy_t'(weighed_energy_q[row]);
+        moment_q[row] <= moment_q[row] + moment_t'($signed(weighted_q[row]));
+      end
+    end
+  end
+
+  // Cross products in halves, their sums, the difference, then its magnitude
+  always_ff @(posedge clk_i) begin
+    if (busy_q && count_q == count_t'(Summed)) begin
+      moment_parts_q[CrossYX] <= moment_parts_of(moment_q[RowY], energy_q[RowX]);
+      moment_parts_q[CrossXY] <= moment_parts_of(moment_q[RowX], energy_q[RowY]);
+      energy_parts_q[0] <= energy_part_t'(energy_q[RowX]) *
+          energy_part_t'(energy_q[RowY][EnergySplit-1:0]);
+      energy_parts_q[1] <= energy_part_t'(energy_q[RowX]) *
+          energy_part_t'(energy_q[RowY][EnergyWidth-1:EnergySplit]);
+      measure_q.energy_x <= energy_q[RowX];
+      measure_q.moment_x_negative <= moment_q[RowX][MomentWidth-1];
+      measure_q.moment_x_abs <= moment_abs(moment_q[RowX]);
+    end
+    if (busy_q && count_q == count_t'(Summed + 1)) begin
+      cross_q[CrossYX] <= cross_of(moment_parts_q[CrossYX]);
+      cross_q[CrossXY] <= cross_of(moment_parts_q[CrossXY]);
+      measure_q.energy_product <= EnergyProductWidth'(energy_parts_q[0]) +
+          (EnergyProductWidth'(energy_parts_q[1]) << EnergySplit);
+    end
+    if (busy_q && count_q == count_t'(Summed + 2)) begin
+      diff_q <= diff_t'(diff_wide);
+    end
+    if (busy_q && count_q == count_t'(Summed + 3)) begin
+      measure_q.diff_negative <= diff_q[CentreDiffWidth-1];
+      measure_q.diff_abs <= diff_q[CentreDiffWidth-1] ? CentreDiffWidth'(-diff_q) :
+          CentreDiffWidth'(diff_q);
+    end
+  end
+
+  assign diff_wide = cross_diff_t'($signed(
+      cross_q[CrossYX]
+  )) - cross_diff_t'($signed(
+      cross_q[CrossXY]
+  ));
+
+  // Centroid readbacks
+  always_ff @(posedge clk_i) begin
+    if (busy_q && count_q == count_t'(Summed)) begin
+      for (int row = 0; row < int'(Rows); row++) begin
+        divide_q[row] <= divide_start(moment_q[row], energy_q[row]);
+      end
+    end else if (busy_q && count_q > count_t'(Summed) && count_q <= count_t'(DivideLast)) begin
+      for (int row = 0; row < int'(Rows); row++) begin
+        divide_q[row] <= divide_step(divide_q[row]);
+      end
+    end
+    if (busy_q && count_q == count_t'(DivideLast + 1)) begin
+      measure_q.centroid_x <= centroid_of(
+          divide_q[RowX].quotient, divide_q[RowX].negative, divide_q[RowX].zero
+      );
+      measure_q.centroid_y <= centroid_of(
+          divide_q[RowY].quotient, divide_q[RowY].negative, divide_q[RowY].zero
+      );
+    end
+  end
+
+  assign measure_o = measure_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  // The window's result reaches the tap bank no sooner than this many cycles after its last beat
+  localparam int unsigned ResultDelay = LatencyIngress + LatencyFir + LatencyError + LatencyGrad;
+
+  if (Finish + 1 > ResultDelay) begin : g_schedule_check
+    $error(
+        "cpr_eq_centroid: the measurement takes %0d cycles, more than %0d", Finish + 1, ResultDelay
+    );
+  end
+
+  typedef logic signed [63:0] wide_t;
+
+  wide_t [Rows-1:0] energy_whole;
+  wide_t [Rows-1:0] moment_whole;
+  wide_t diff_whole;
+  wide_t [Rows-1:0] centroid_whole;
+
+  always_comb begin
+    for (int row = 0; row < int'(Rows); row++) begin
+      energy_whole[row] = '0;
+      moment_whole[row] = '0;
+      for (int tap = 0; tap < int'(Taps); tap++) begin
+        for (int filter = 2 * row; filter < 2 * row + 2; filter++) begin
+          wide_t re;
+          wide_t im;
+          re = wide_t'(taps_i[filter][tap].re) >>> CentreQuantShift;
+          im = wide_t'(taps_i[filter][tap].im) >>> CentreQuantShift;
+          energy_whole[row] += re * re + im * im;
+          moment_whole[row] += (wide_t'(tap) - wide_t'(Centre)) * (re * re + im * im);
+        end
+      end
+      centroid_whole[row] = (energy_whole[row] == 0) ? wide_t'(0) :
+          (moment_whole[row] <<< CentroidFrac) / energy_whole[row];
+    end
+    diff_whole = moment_whole[RowY] * energy_whole[RowX] - moment_whole[RowX] * energy_whole[RowY];
+  end
+
+  // The taps hold still from the start to done, so the whole sums on them must match
+  a_taps_still_while_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q && !start_i |=> $stable(taps_i));
+  a_sums_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   energy_whole[RowX] < (1 << EnergyWidth) && energy_whole[RowY] < (1 << EnergyWidth) &&
+                   moment_whole[RowX] >= -(1 << (MomentWidth - 1)) &&
+                   moment_whole[RowX] < (1 << (MomentWidth - 1)) &&
+                   moment_whole[RowY] >= -(1 << (MomentWidth - 1)) &&
+                   moment_whole[RowY] < (1 << (MomentWidth - 1)));
+  a_diff_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   diff_whole >= -(wide_t'(1) <<< (CentreDiffWidth - 1)) &&
+                   diff_whole < (wide_t'(1) <<< (CentreDiffWidth - 1)));
+  a_diff_wide_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   busy_q && count_q == count_t'(Summed + 2) |-> wide_t'(diff_wide) == wide_t'(diff_t'(diff_wide)));
+  a_measure_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   busy_q && !start_i && count_q == count_t'(Finish - 1) |=>
+                   wide_t'(measure_q.energy_x) == energy_whole[RowX] &&
+                   wide_t'(measure_q.moment_x_abs) ==
+                   (moment_whole[RowX] < 0 ? -moment_whole[RowX] : moment_whole[RowX]) &&
+                   measure_q.moment_x_negative == (moment_whole[RowX] < 0) &&
+                   wide_t'(measure_q.diff_abs) == (diff_whole < 0 ? -diff_whole : diff_whole) &&
+                   measure_q.diff_negative == (diff_whole < 0) &&
+                   wide_t'(measure_q.energy_product) == energy_whole[RowX] * energy_whole[RowY] &&
+                   wide_t'(measure_q.centroid_x) == centroid_whole[RowX] &&
+                   wide_t'(measure_q.centroid_y) == centroid_whole[RowY]);
+  a_centroid_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_q |->
+                   measure_q.centroid_x >= -centroid_t'(Centre << CentroidFrac) &&
+                   measure_q.centroid_x <= centroid_t'(Centre << CentroidFrac) &&
+                   measure_q.centroid_y >= -centroid_t'(Centre << CentroidFrac) &&
+                   measure_q.centroid_y <= centroid_t'(Centre << CentroidFrac));
+  a_done_after_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(busy_q && done_q));
+  a_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> count_q < count_t'(Finish));
+`endif
+
+endmodule
