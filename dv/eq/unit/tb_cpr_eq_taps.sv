@@ -13,7 +13,7 @@ module tb_cpr_eq_taps;
   localparam int unsigned Taps = Cfg.taps;
   localparam int unsigned TapCount = Filters * Taps;
   localparam int unsigned TapIndexWidth = $clog2(TapCount);
-  localparam int unsigned MaxCycles = 40000;
+  localparam int unsigned MaxCycles = 60000;
   localparam int unsigned MaxResults = 512;
 
   typedef cplx_grad_t [Filters-1:0][Taps-1:0] grad_bank_t;
@@ -40,6 +40,7 @@ module tb_cpr_eq_taps;
     cplx_acc_t rdata;
     tap_bank_t taps;
     logic restart;
+    logic moved;
   } outcome_t;
 
   logic clk = 1'b0;
@@ -63,6 +64,7 @@ module tb_cpr_eq_taps;
   logic report_valid;
   report_t report_out;
   logic auto_restart;
+  logic moved;
 
   step_t steps[MaxCycles];
   outcome_t outcomes[MaxCycles];
@@ -95,7 +97,8 @@ module tb_cpr_eq_taps;
       .taps_o(taps),
       .report_valid_o(report_valid),
       .report_o(report_out),
-      .auto_restart_o(auto_restart)
+      .auto_restart_o(auto_restart),
+      .moved_o(moved)
   );
 
   function automatic logic [31:0] random_word();
@@ -115,6 +118,9 @@ module tb_cpr_eq_taps;
     logic [4:0] lambda;
     logic [3:0] xy_shift;
     logic xy_align;
+    logic centre;
+    logic [CentreLimitWidth-1:0] centre_tc;
+    logic [CentreLimitWidth-1:0] centre_td;
     logic los;
     logic reload;
     logic reinit;
@@ -138,6 +144,11 @@ module tb_cpr_eq_taps;
     logic report_valid_bit;
     logic rdata_valid_bit;
     logic restart_bit;
+    logic moved_bit;
+    logic shift_bit;
+    logic measured_bit;
+    logic [CentroidWidth-1:0] centroid_x;
+    logic [CentroidWidth-1:0] centroid_y;
     logic [AccWidth-1:0] rdata_re;
     logic [AccWidth-1:0] rdata_im;
     logic [$bits(tap_bank_t)-1:0] taps_word;
@@ -156,7 +167,7 @@ module tb_cpr_eq_taps;
       if (code == "R") begin
         fields = $fscanf(
             fd,
-            " %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+            " %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
             freeze,
             dd,
             mu_cma,
@@ -164,6 +175,9 @@ module tb_cpr_eq_taps;
             lambda,
             xy_shift,
             xy_align,
+            centre,
+            centre_tc,
+            centre_td,
             los,
             reload,
             reinit,
@@ -172,7 +186,7 @@ module tb_cpr_eq_taps;
             omega,
             grad_word
         );
-        if (fields != 14) $fatal(1, "unparsed result line before cycle %0d", step_count);
+        if (fields != 17) $fatal(1, "unparsed result line before cycle %0d", step_count);
         if (result_count == MaxResults) $fatal(1, "too many results");
         for (int unsigned b = 0; b < $bits(window_result_t); b += 32) begin
           value[b+:32] = random_word();
@@ -184,6 +198,9 @@ module tb_cpr_eq_taps;
         value.window.settings.lambda = lambda;
         value.window.settings.xy_shift = xy_shift;
         value.window.settings.xy_align = xy_align;
+        value.window.settings.centre = centre;
+        value.window.settings.centre_tc = centre_tc;
+        value.window.settings.centre_td = centre_td;
         value.los = los;
         value.reload = reload;
         value.reinit = reinit;
@@ -239,19 +256,24 @@ module tb_cpr_eq_taps;
     for (int unsigned c = 0; c < step_count; c++) begin
       fields = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           pending_bit,
           report_valid_bit,
           los,
           reload,
           reinit,
+          shift_bit,
+          measured_bit,
+          centroid_x,
+          centroid_y,
           error_power,
           omega,
           rdata_valid_bit,
           rdata_re,
           rdata_im,
           taps_word,
-          restart_bit
+          restart_bit,
+          moved_bit
       );
       outcome.pending = pending_bit;
       outcome.report_valid = report_valid_bit;
@@ -259,6 +281,10 @@ module tb_cpr_eq_taps;
           los: los,
           reload: reload,
           reinit: reinit,
+          shift: shift_bit,
+          measured: measured_bit,
+          centroid_x: centroid_x,
+          centroid_y: centroid_y,
           error_power: error_power,
           omega: omega
       };
@@ -266,7 +292,8 @@ module tb_cpr_eq_taps;
       outcome.rdata = '{re: rdata_re, im: rdata_im};
       outcome.taps = taps_word;
       outcome.restart = restart_bit;
-      if (fields != 12) $fatal(1, "unparsed expected line %0d", c + 1);
+      outcome.moved = moved_bit;
+      if (fields != 17) $fatal(1, "unparsed expected line %0d", c + 1);
       outcomes[c] = outcome;
     end
     $fclose(fd);
@@ -307,6 +334,8 @@ module tb_cpr_eq_taps;
   int unsigned errors = 0;
   int unsigned restarts = 0;
   int unsigned reports = 0;
+  int unsigned moves = 0;
+  int unsigned shifts = 0;
 
   task automatic report(input string message);
     errors++;
@@ -325,6 +354,11 @@ module tb_cpr_eq_taps;
       report($sformatf("cycle %0d: report %h, expected %h", c, report_out, want.report));
     end
     reports += int'(report_valid === 1'b1);
+    shifts += int'(report_valid === 1'b1 && report_out.shift === 1'b1);
+    if (moved !== want.moved) begin
+      report($sformatf("cycle %0d: moved %b, expected %b", c, moved, want.moved));
+    end
+    moves += int'(moved === 1'b1);
     if (auto_restart !== want.restart) begin
       report($sformatf("cycle %0d: auto_restart %b, expected %b", c, auto_restart, want.restart));
     end
@@ -385,8 +419,8 @@ module tb_cpr_eq_taps;
     tap_write_re = 1'b0;
     tap_write_im = 1'b0;
     repeat (4) @(negedge clk);
-    $display("tb_cpr_eq_taps: %0d cycles, %0d reports, %0d restarts", step_count, reports,
-             restarts);
+    $display("tb_cpr_eq_taps: %0d cycles, %0d reports, %0d restarts, %0d moves, %0d reported moves",
+             step_count, reports, restarts, moves, shifts);
     if (errors != 0) begin
       $display("%0d mismatches", errors);
       $display("TEST FAILED");
