@@ -2,8 +2,8 @@
 //
 // A start, at the acceptance of the last beat of a window that adapts, reads the FIR taps one position a
 // cycle and sums the energy E and the moment M of both rows over four stages (read and square, the energy of
-// the position, its weight, the sums). The products of the centroid difference then take four stages in
-// halves, and both centroid readbacks a restoring division of one quotient bit a cycle, in parallel. The
+// the position, its weight, the sums). The products of the centroid difference then take five stages, with
+// E in quarters, and both centroid readbacks a restoring division of one quotient bit a cycle, in parallel. The
 // results hold from done until the next start, which the tap bank only gives after the window's report beat.
 module cpr_eq_centroid #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT
@@ -31,11 +31,15 @@ module cpr_eq_centroid #(
   localparam int unsigned PositionWidth = SquareWidth + 2;  // e_r(k), up to 2^16
   localparam int unsigned WeightWidth = $clog2(Centre + 1) + 1;
   localparam int unsigned WeightedWidth = PositionWidth + WeightWidth;
-  localparam int unsigned EnergySplit = EnergyWidth / 2;
-  localparam int unsigned MomentPartWidth = MomentWidth + EnergySplit + 1;
+  // Products by E in quarters of E, added in pairs and then whole
+  localparam int unsigned Quarters = 4;
+  localparam int unsigned Quarter = EnergyWidth / Quarters;
+  localparam int unsigned MomentPartWidth = MomentWidth + Quarter + 1;
+  localparam int unsigned MomentPairWidth = MomentPartWidth + Quarter;
   localparam int unsigned CrossWidth = MomentWidth + EnergyWidth + 1;  // M_Y E_X
   localparam int unsigned CrossDiffWidth = CrossWidth + 1;
-  localparam int unsigned EnergyPartWidth = EnergyWidth + EnergySplit;
+  localparam int unsigned EnergyPartWidth = EnergyWidth + Quarter;
+  localparam int unsigned EnergyPairWidth = EnergyPartWidth + Quarter;
 
   // The quotient 256 |M| / E stays at or below 256 Centre
   localparam int unsigned QuotientWidth = $clog2((Centre << CentroidFrac) + 1);
@@ -46,7 +50,7 @@ module cpr_eq_centroid #(
   // Schedule, in cycles counted from the one after the start
   localparam int unsigned SumFirst = 3;
   localparam int unsigned Summed = Taps + SumFirst;
-  localparam int unsigned DiffReady = Summed + 4;
+  localparam int unsigned DiffReady = Summed + 5;
   localparam int unsigned DivideLast = Summed + QuotientWidth;
   localparam int unsigned CentroidReady = DivideLast + 2;
   localparam int unsigned Finish = (DiffReady > CentroidReady) ? DiffReady : CentroidReady;
@@ -60,21 +64,22 @@ module cpr_eq_centroid #(
   typedef logic signed [WeightedWidth-1:0] weighted_t;
   typedef logic [EnergyWidth-1:0] energy_t;
   typedef logic signed [MomentWidth-1:0] moment_t;
-  typedef logic [EnergySplit-1:0] energy_half_t;
   typedef logic signed [MomentPartWidth-1:0] moment_part_t;
+  typedef logic signed [MomentPairWidth-1:0] moment_pair_t;
   typedef logic signed [CrossWidth-1:0] cross_t;
   typedef logic signed [CrossDiffWidth-1:0] cross_diff_t;
   typedef logic [EnergyPartWidth-1:0] energy_part_t;
+  typedef logic [EnergyPairWidth-1:0] energy_pair_t;
   typedef logic signed [CentreDiffWidth-1:0] diff_t;
   typedef logic [DividendWidth-1:0] dividend_t;
   typedef logic [DivisorWidth-1:0] divisor_t;
   typedef logic signed [RemainderWidth-1:0] remainder_t;
   typedef logic [QuotientWidth-1:0] quotient_t;
 
-  typedef struct packed {
-    moment_part_t low;
-    moment_part_t high;
-  } moment_parts_t;
+  typedef moment_part_t [Quarters-1:0] moment_parts_t;
+  typedef moment_pair_t [1:0] moment_pairs_t;
+  typedef energy_part_t [Quarters-1:0] energy_parts_t;
+  typedef energy_pair_t [1:0] energy_pairs_t;
 
   typedef struct packed {
     dividend_t remainder;
@@ -99,13 +104,40 @@ module cpr_eq_centroid #(
 
   function automatic moment_parts_t moment_parts_of(moment_t moment, energy_t energy);
     moment_parts_t parts;
-    parts.low = moment_part_t'(moment) * moment_part_t'({1'b0, energy[EnergySplit-1:0]});
-    parts.high = moment_part_t'(moment) * moment_part_t'({1'b0, energy[EnergyWidth-1:EnergySplit]});
+    for (int quarter = 0; quarter < int'(Quarters); quarter++) begin
+      parts[quarter] = moment_part_t'(moment) *
+          moment_part_t'({1'b0, energy[Quarter*quarter+:Quarter]});
+    end
     return parts;
   endfunction
 
-  function automatic cross_t cross_of(moment_parts_t parts);
-    return cross_t'(parts.low) + (cross_t'(parts.high) <<< EnergySplit);
+  function automatic moment_pairs_t moment_pairs_of(moment_parts_t parts);
+    moment_pairs_t pairs;
+    for (int pair = 0; pair < 2; pair++) begin
+      pairs[pair] = moment_pair_t'($signed(parts[2*pair])) +
+          (moment_pair_t'($signed(parts[2*pair+1])) <<< Quarter);
+    end
+    return pairs;
+  endfunction
+
+  function automatic cross_t cross_of(moment_pairs_t pairs);
+    return cross_t'($signed(pairs[0])) + (cross_t'($signed(pairs[1])) <<< (2 * Quarter));
+  endfunction
+
+  function automatic energy_parts_t energy_parts_of(energy_t first, energy_t second);
+    energy_parts_t parts;
+    for (int quarter = 0; quarter < int'(Quarters); quarter++) begin
+      parts[quarter] = energy_part_t'(first) * energy_part_t'(second[Quarter*quarter+:Quarter]);
+    end
+    return parts;
+  endfunction
+
+  function automatic energy_pairs_t energy_pairs_of(energy_parts_t parts);
+    energy_pairs_t pairs;
+    for (int pair = 0; pair < 2; pair++) begin
+      pairs[pair] = energy_pair_t'(parts[2*pair]) + (energy_pair_t'(parts[2*pair+1]) << Quarter);
+    end
+    return pairs;
   endfunction
 
   function automatic moment_t moment_abs(moment_t value);
@@ -156,7 +188,9 @@ module cpr_eq_centroid #(
   moment_t [Rows-1:0] moment_q;
 
   moment_parts_t [1:0] moment_parts_q;
-  energy_part_t [1:0] energy_parts_q;
+  moment_pairs_t [1:0] moment_pairs_q;
+  energy_parts_t energy_parts_q;
+  energy_pairs_t energy_pairs_q;
   cross_t [1:0] cross_q;
   cross_diff_t diff_wide;
   diff_t diff_q;
@@ -234,29 +268,31 @@ module cpr_eq_centroid #(
     end
   end
 
-  // Cross products in halves, their sums, the difference, then its magnitude
+  // Cross products in quarters of E, their pairs, the whole products, the difference, then its magnitude
   always_ff @(posedge clk_i) begin
     if (busy_q && count_q == count_t'(Summed)) begin
       moment_parts_q[CrossYX] <= moment_parts_of(moment_q[RowY], energy_q[RowX]);
       moment_parts_q[CrossXY] <= moment_parts_of(moment_q[RowX], energy_q[RowY]);
-      energy_parts_q[0] <= energy_part_t'(energy_q[RowX]) *
-          energy_part_t'(energy_q[RowY][EnergySplit-1:0]);
-      energy_parts_q[1] <= energy_part_t'(energy_q[RowX]) *
-          energy_part_t'(energy_q[RowY][EnergyWidth-1:EnergySplit]);
+      energy_parts_q <= energy_parts_of(energy_q[RowX], energy_q[RowY]);
       measure_q.energy_x <= energy_q[RowX];
       measure_q.moment_x_negative <= moment_q[RowX][MomentWidth-1];
       measure_q.moment_x_abs <= moment_abs(moment_q[RowX]);
     end
     if (busy_q && count_q == count_t'(Summed + 1)) begin
-      cross_q[CrossYX] <= cross_of(moment_parts_q[CrossYX]);
-      cross_q[CrossXY] <= cross_of(moment_parts_q[CrossXY]);
-      measure_q.energy_product <= EnergyProductWidth'(energy_parts_q[0]) +
-          (EnergyProductWidth'(energy_parts_q[1]) << EnergySplit);
+      moment_pairs_q[CrossYX] <= moment_pairs_of(moment_parts_q[CrossYX]);
+      moment_pairs_q[CrossXY] <= moment_pairs_of(moment_parts_q[CrossXY]);
+      energy_pairs_q <= energy_pairs_of(energy_parts_q);
     end
     if (busy_q && count_q == count_t'(Summed + 2)) begin
-      diff_q <= diff_t'(diff_wide);
+      cross_q[CrossYX] <= cross_of(moment_pairs_q[CrossYX]);
+      cross_q[CrossXY] <= cross_of(moment_pairs_q[CrossXY]);
+      measure_q.energy_product <= EnergyProductWidth'(energy_pairs_q[0]) +
+          (EnergyProductWidth'(energy_pairs_q[1]) << (2 * Quarter));
     end
     if (busy_q && count_q == count_t'(Summed + 3)) begin
+      diff_q <= diff_t'(diff_wide);
+    end
+    if (busy_q && count_q == count_t'(Summed + 4)) begin
       measure_q.diff_negative <= diff_q[CentreDiffWidth-1];
       measure_q.diff_abs <= diff_q[CentreDiffWidth-1] ? CentreDiffWidth'(-diff_q) :
           CentreDiffWidth'(diff_q);
@@ -346,7 +382,7 @@ module cpr_eq_centroid #(
                    diff_whole < (wide_t'(1) <<< (CentreDiffWidth - 1)));
   a_diff_wide_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   busy_q && count_q == count_t'(Summed + 2) |-> wide_t'(diff_wide) == wide_t'(diff_t'(diff_wide)));
+                   busy_q && count_q == count_t'(Summed + 3) |-> wide_t'(diff_wide) == wide_t'(diff_t'(diff_wide)));
   a_measure_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    busy_q && !start_i && count_q == count_t'(Finish - 1) |=>

@@ -55,9 +55,9 @@ module cpr_eq_taps #(
   localparam int unsigned TurnShiftBase = 15;
   localparam int unsigned TapRoundShift = AccWidth - TapWidth;
   localparam int unsigned FormStages = LatencyForm;
-  localparam int unsigned LimitSplit = EnergyProductWidth / 2;
+  localparam int unsigned LimitChunk = EnergyWidth / 2;  // the limits' products by 10-bit chunks
   localparam int unsigned LimitXWidth = CentreLimitWidth + EnergyWidth;
-  localparam int unsigned LimitPartWidth = CentreLimitWidth + LimitSplit;
+  localparam int unsigned LimitPartWidth = CentreLimitWidth + LimitChunk;
   localparam int unsigned LimitYWidth = CentreLimitWidth + EnergyProductWidth;
   localparam int unsigned MoveTaps = 2;
   localparam logic [CentreLimitWidth-1:0] CentreLimitMin = 4;
@@ -251,8 +251,10 @@ module cpr_eq_taps #(
   centre_measure_t measure;
   centre_control_t centre_control_d;
   centre_control_t centre_control_q;
+  limit_part_t [1:0] limit_x_parts_q;
+  limit_part_t [3:0] limit_y_parts_q;
   limit_x_t limit_x_q;
-  limit_part_t [1:0] limit_y_parts_q;
+  limit_x_t [1:0] limit_y_halves_q;
   limit_y_t limit_y_q;
   logic rule_x_q;
   logic rule_y_q;
@@ -456,21 +458,16 @@ module cpr_eq_taps #(
     end
   end
 
-  // Stepped taps, then the Y row rebuilt or turned
+  // Stepped taps, then the Y row rebuilt or turned, then the row move. The stages never overlap, so they are
+  // written last to first, which puts the step's longer path on the multiplexer next to the register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_set_q <= Spike;
     end else begin
+      // Row move of two taps with zero fill
       for (int index = 0; index < int'(TapCount); index++) begin
-        if (stepped_strobe_q[index]) begin
-          if (step_control_q[index].hold) begin
-            pending_set_q[index] <= h_q[index];
-          end else if (step_control_q[index].reload) begin
-            pending_set_q[index] <= Spike[index];
-          end else begin
-            pending_set_q[index].re <= saturate(wide_t'(h_q[index].re) - wide_t'(step_q[index].re));
-            pending_set_q[index].im <= saturate(wide_t'(h_q[index].im) - wide_t'(step_q[index].im));
-          end
+        if (move_control_q[index].shift) begin
+          pending_set_q[index] <= moved_of(pending_set_q, index, move_control_q[index].earlier);
         end
       end
       for (int tap = 0; tap < int'(Taps); tap++) begin
@@ -498,10 +495,16 @@ module cpr_eq_taps #(
           );
         end
       end
-      // Row move of two taps with zero fill
       for (int index = 0; index < int'(TapCount); index++) begin
-        if (move_control_q[index].shift) begin
-          pending_set_q[index] <= moved_of(pending_set_q, index, move_control_q[index].earlier);
+        if (stepped_strobe_q[index]) begin
+          if (step_control_q[index].hold) begin
+            pending_set_q[index] <= h_q[index];
+          end else if (step_control_q[index].reload) begin
+            pending_set_q[index] <= Spike[index];
+          end else begin
+            pending_set_q[index].re <= saturate(wide_t'(h_q[index].re) - wide_t'(step_q[index].re));
+            pending_set_q[index].im <= saturate(wide_t'(h_q[index].im) - wide_t'(step_q[index].im));
+          end
         end
       end
     end
@@ -533,21 +536,31 @@ module cpr_eq_taps #(
     end
   end
 
-  // Row-centring decision beside the step: the limits, rule 1 and the parts of rule 2's limit, rule 2, then
-  // the move
+  // Row-centring decision beside the step: the limits' products by chunks of E_X and E_X E_Y, their sums,
+  // rule 1 with the sum of rule 2's limit, rule 2, then the move
   always_ff @(posedge clk_i) begin
     if (form_stage_q[StageLeak]) begin
-      limit_x_q <= limit_x_t'(centre_control_q.limit_x) * limit_x_t'(measure.energy_x);
-      limit_y_parts_q[0] <= limit_part_t'(centre_control_q.limit_y) *
-          limit_part_t'(measure.energy_product[LimitSplit-1:0]);
-      limit_y_parts_q[1] <= limit_part_t'(centre_control_q.limit_y) *
-          limit_part_t'(measure.energy_product[EnergyProductWidth-1:LimitSplit]);
+      for (int chunk = 0; chunk < 2; chunk++) begin
+        limit_x_parts_q[chunk] <= limit_part_t'(centre_control_q.limit_x) *
+            limit_part_t'(measure.energy_x[LimitChunk*chunk+:LimitChunk]);
+      end
+      for (int chunk = 0; chunk < 4; chunk++) begin
+        limit_y_parts_q[chunk] <= limit_part_t'(centre_control_q.limit_y) *
+            limit_part_t'(measure.energy_product[LimitChunk*chunk+:LimitChunk]);
+      end
     end
     if (form_stage_q[StageSum]) begin
-      rule_x_q  <= (limit_x_t'(measure.moment_x_abs) << 2) > limit_x_q;
-      limit_y_q <= limit_y_t'(limit_y_parts_q[0]) + (limit_y_t'(limit_y_parts_q[1]) << LimitSplit);
+      limit_x_q <= limit_x_t'(limit_x_parts_q[0]) + (limit_x_t'(limit_x_parts_q[1]) << LimitChunk);
+      for (int half = 0; half < 2; half++) begin
+        limit_y_halves_q[half] <= limit_x_t'(limit_y_parts_q[2*half]) +
+            (limit_x_t'(limit_y_parts_q[2*half+1]) << LimitChunk);
+      end
     end
     if (form_stage_q[StageShift]) begin
+      rule_x_q <= (limit_x_t'(measure.moment_x_abs) << 2) > limit_x_q;
+      limit_y_q <= limit_y_t'(limit_y_halves_q[0]) + (limit_y_t'(limit_y_halves_q[1]) << (2 * LimitChunk));
+    end
+    if (form_stage_q[StageStepped]) begin
       rule_y_q <= (limit_y_t'(measure.diff_abs) << 2) > limit_y_q;
     end
   end
@@ -558,7 +571,7 @@ module cpr_eq_taps #(
       move_control_q <= '0;
       moved_q <= 1'b0;
     end else begin
-      if (form_stage_q[StageStepped]) begin
+      if (form_stage_q[StageProduct]) begin
         move_q.both <= centre_control_q.allow && rule_x_q;
         move_q.y_row <= centre_control_q.allow && !rule_x_q && rule_y_q;
         move_q.earlier <= rule_x_q ? !measure.moment_x_negative : !measure.diff_negative;
@@ -690,6 +703,8 @@ module cpr_eq_taps #(
                    result_valid_i && !result_i.window.settings.freeze |-> measure_done);
   a_measure_before_move :
   assert property (@(posedge clk_i) disable iff (!rst_ni) form_stage_q != '0 |-> measure_done);
+  a_form_stages_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(form_stage_q));
   a_no_start_while_forming :
   assert property (@(posedge clk_i) disable iff (!rst_ni) form_stage_q != '0 |-> !measure_start);
   a_move_in_move_stage :
@@ -710,7 +725,7 @@ module cpr_eq_taps #(
                    (report_q.measured || !report_q.shift));
   a_limits_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   form_stage_q[StageShift] |->
+                   form_stage_q[StageStepped] |->
                    longint'(limit_x_q) == longint'(centre_control_q.limit_x) * longint'(measure.energy_x) &&
                    longint'(limit_y_q) ==
                    longint'(centre_control_q.limit_y) * longint'(measure.energy_product));
