@@ -363,7 +363,7 @@ formal_timeout_cpr_top_order.bmc_counts := 900
 formal_timeout_cpr_top_order.cover := 660
 # The equalizer's runs
 FORMAL_EQ_RUNS := cpr_eq_order.prove cpr_eq_order.cover cpr_eq_taps.prove cpr_eq_taps.changes cpr_eq_taps.adapt \
-  cpr_eq_taps.cover cpr_eq_top_order.prove cpr_eq_top_order.bmc cpr_eq_top_order.cover
+  cpr_eq_taps.moves cpr_eq_taps.cover cpr_eq_top_order.prove cpr_eq_top_order.bmc cpr_eq_top_order.cover
 formal_timeout_cpr_eq_top_order.prove := 1200
 formal_timeout_cpr_eq_taps.cover := 1200
 formal_timeout_cpr_eq_top_order.cover := 2400

@@ -3,16 +3,24 @@
 # adaptation changes then assumes both, which is sound because the other two tasks prove them.
 # The count also cuts the accumulators to a free value. The change rule that it assumes is all it needs of
 # them, and the datapath of the staged update made the unbounded proof run out of time.
+# At most one row move a window holds for results as the correlator gives them, one for each adapting
+# window, inside its pending span and formed before its report beat. Those assumptions (e_*) serve that
+# task alone. It cuts the decided move to a free value, because the count holds for any decision. The cover
+# of a move cuts the measurement and the two rules free, which keeps the centroid unit and the limits'
+# products out of the solver (with them the run took 15 minutes, and 5 without) and leaves the eligibility and
+# the stages to reach.
 [tasks]
 prove
 changes
 adapt
+moves
 cover
 
 [options]
 prove: mode prove
 changes: mode prove
 adapt: mode prove
+moves: mode prove
 cover: mode cover
 cover: depth 130
 
@@ -20,17 +28,26 @@ cover: depth 130
 prove: abc pdr
 changes: abc pdr
 adapt: abc pdr
+moves: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL -F rtl/eq/cpr_eq.f -F formal/eq/fv.f --top cpr_eq_taps_fv -G Taps=3
 prep -top cpr_eq_taps_fv
-prove: delete t:$check n:p_changes_* n:p_one_change_* %u %i
+prove: delete t:$check n:p_changes_* n:p_one_change_* n:p_one_move_* %u %u %i
 changes: delete t:$check n:p_* %i n:p_changes_* %d
 adapt: delete t:$check n:p_* %i n:p_one_change_* n:p_changes_* n:p_one_load_* %u %u %d
 adapt: chformal -assert2assume n:p_changes_* n:p_one_load_* %u
+moves: delete t:$check n:p_* %i n:p_one_move_* %d
+cover: delete t:$check n:p_one_move_* %i
+prove: delete t:$check n:e_* %i
+changes: delete t:$check n:e_* %i
+adapt: delete t:$check n:e_* %i
+cover: delete t:$check n:e_* %i
 flatten
 adapt: cutpoint w:bank
+moves: cutpoint w:u_taps.move_q
+cover: cutpoint w:u_taps.measure w:u_taps.rule_x_q w:u_taps.rule_y_q
 opt_clean
 splitcells
 simplemap t:$*dff* t:$mux

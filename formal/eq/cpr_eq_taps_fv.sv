@@ -1,4 +1,4 @@
-// Tap bank driven by the equalizer's ingress, for the one-update-a-window proof
+// Tap bank driven by the equalizer's ingress, for the one-update-a-window and one-move-a-window proofs
 `include "cpr_typedef.svh"
 `include "cpr_eq_typedef.svh"
 
@@ -36,6 +36,7 @@ module cpr_eq_taps_fv #(
   logic auto_restart;
   logic pending;
   logic report_valid;
+  logic moved;
 
   logic load;
   logic write;
@@ -45,6 +46,9 @@ module cpr_eq_taps_fv #(
   logic past_write_q;
   logic [1:0] loads_q;
   logic [1:0] changes_q;
+  logic [1:0] moves_q;
+  logic adapt_result;
+  logic span_result_q;
   bank_t bank;
   bank_t past_bank_q;
 
@@ -94,7 +98,8 @@ module cpr_eq_taps_fv #(
       .taps_o(),
       .report_valid_o(report_valid),
       .report_o(),
-      .auto_restart_o(auto_restart)
+      .auto_restart_o(auto_restart),
+      .moved_o(moved)
   );
 
   // The accumulators are read inside the bank, because the port shows one tap at a time
@@ -109,6 +114,9 @@ module cpr_eq_taps_fv #(
   // A change that no write or outside reset of the cycle before explains comes from adaptation
   assign adapt_change = bank != past_bank_q && !past_write_q;
 
+  // The result of a window that adapts
+  assign adapt_result = result_valid_i && !result_i.window.settings.freeze;
+
   always_ff @(posedge clk_i) begin
     past_bank_q <= bank;
   end
@@ -120,13 +128,23 @@ module cpr_eq_taps_fv #(
       past_write_q <= 1'b0;
       loads_q <= '0;
       changes_q <= '0;
+      moves_q <= '0;
+      span_result_q <= 1'b0;
     end else begin
       past_event_q <= load || write || outside_reset;
       past_write_q <= write || outside_reset;
       if (accept_last) begin
-        loads_q   <= '0;
+        loads_q <= '0;
         changes_q <= '0;
+        moves_q <= '0;
+        span_result_q <= 1'b0;
       end else begin
+        if (moved && moves_q != '1) begin
+          moves_q <= moves_q + 1'b1;
+        end
+        if (adapt_result) begin
+          span_result_q <= 1'b1;
+        end
         if (load && loads_q != '1) begin
           loads_q <= loads_q + 1'b1;
         end
@@ -157,6 +175,15 @@ module cpr_eq_taps_fv #(
     end
   end
 
+  // The correlator's results, for the move count only: one result of an adapting window a pending span,
+  // inside the span, and formed before the report beat
+  always_comb begin
+    if (rst_ni) begin
+      e_result_in_span : assume (!adapt_result || (pending && !span_result_q));
+      e_formed_by_report : assume (!load || (span_result_q && u_taps.form_stage_q == '0));
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       p_pending_no_overlap : assert (!(accept_last && !window.settings.freeze && pending));
@@ -164,7 +191,9 @@ module cpr_eq_taps_fv #(
       p_load_only_on_accept : assert (!load || accept);
       p_changes_at_events : assert (!live_q || past_event_q || bank == past_bank_q);
       p_one_change_a_window : assert (changes_q <= 2'd1);
+      p_one_move_a_window : assert (!(moved && moves_q != '0));
       c_load : cover (load);
+      c_move_in_span : cover (moved && pending);
       c_reset_in_span : cover (tap_reset_i && pending);
     end
   end
@@ -191,6 +220,8 @@ module cpr_eq_taps_fv #(
       live_q && !(load || write || outside_reset) |=> bank == past_bank_q);
   a_one_change_a_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) changes_q <= 2'd1);
+  a_one_move_a_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) moved |-> moves_q == '0);
 `endif
 `endif
 

@@ -191,8 +191,10 @@ module tb_cpr_eq_fv;
     end
   end
 
-  // Tap bank inputs as the correlator and the registers drive them: one result a window, a few cycles after
-  // its last beat, and tap writes only outside a pending span
+  // Tap bank inputs as the correlator and the registers drive them: one result a window, 45 to 47 advancing
+  // cycles after its last beat as the pipeline delivers it, and tap writes only outside a pending span
+  localparam int unsigned ResultDelay = LatencyIngress + LatencyFir + LatencyError + LatencyGrad;
+
   logic result_owed = 1'b0;
   logic owed_freeze = 1'b0;
   int unsigned result_delay = 0;
@@ -203,8 +205,8 @@ module tb_cpr_eq_fv;
     end else if (u_bank.accept_last) begin
       result_owed  <= 1'b1;
       owed_freeze  <= u_bank.window.settings.freeze;
-      result_delay <= 1 + $urandom % 8;
-    end else if (result_owed) begin
+      result_delay <= ResultDelay + $urandom % 3;
+    end else if (result_owed && bank_advance) begin
       if (result_delay == 1) begin
         result_owed <= 1'b0;
       end
@@ -224,7 +226,7 @@ module tb_cpr_eq_fv;
     s.glog = chance(90) ? 3'd0 : 3'($urandom);
     s.freeze = chance(20);
     bank_settings = s;
-    result_valid = result_owed && result_delay == 1;
+    result_valid = result_owed && result_delay == 1 && bank_advance;
     r.window.settings.freeze = owed_freeze;
     result = r;
     for (int f = 0; f < Filters; f++) begin
