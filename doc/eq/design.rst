@@ -77,6 +77,61 @@ when the first beat of the next one enters. It therefore keeps two banks of sett
 the bit of its bank, so that every beat finishes under its own window's settings. A bank is loaded only when
 no beat of its old window is left in the unit, which holds because a window is at least 64 beats long.
 
+The correlator and the tap bank decide a window only after the first beat of the next window has reached
+them. The correlator therefore copies the window's settings into the window's result at the edge at which it
+takes the window's sums, which is the earliest edge at which the next window's first beat can load its own
+copy, and every decision (LOS, floor and reload, degeneracy with ``RHO`` and the mode, step, leakage, turn
+and move) reads the copy that the result carries. The only other setting that the tap bank reads is the
+freeze of a window at its last beat, when ingress's copy still belongs to that window.
+
+Tap bank
+~~~~~~~~
+
+The tap bank forms a window's update in the nine cycles after the window's result arrives, one stage a
+cycle, and keeps it as the pending set until the report beat. The row-centring decision runs beside the first
+four stages and takes its limits and its eligibility from the result.
+
+===== ================ ==================================================================================
+Cycle Stage            Work
+===== ================ ==================================================================================
+1     leakage          rnd(H, λ), and L_c E_X and L_d E_X E_Y by 10-bit chunks of E_X and E_X E_Y
+2     step sum         g + leak, and the chunks' products added in pairs
+3     rounded step     rnd(g + leak, μ), rule 1, and L_d E_X E_Y added whole
+4     stepped taps     subtract and saturate, hold or reload, and rule 2
+5     turn products    D H in two halves of H, and the move decided
+6     turn sum         the halves added
+7     rounded turn     rnd(D H, 15 + t)
+8     Y row            rebuilt or turned, and the move copied to every tap
+9     move             the moved filters take H(k + 2) or H(k - 2), zeros in the two vacated taps
+===== ================ ==================================================================================
+
+A window that moves a row pulses ``moved_o`` in cycle 9, and the correlator then skips the next window's
+degeneracy test.
+
+The centroids are measured by ``cpr_eq_centroid`` inside the tap bank. It starts in the cycle after the
+acceptance of the last beat of a window that is not frozen and reads the FIR's tap register, which holds
+still until the window's report beat. The cycles below count from the acceptance of that last beat, for
+N = 11 or 15, whose centroid quotients have 11 bits.
+
+=================== ====================================================================================
+Cycle               Work
+=================== ====================================================================================
+1 to N              tap position k = cycle - 1 of all four filters read, q = T >>> 4 squared
+2 to N + 1          e_r(k), the sum of a row's four squares
+3 to N + 2          (k - c) e_r(k)
+4 to N + 3          E_r and M_r summed
+N + 4               M_Y E_X, M_X E_Y and E_X E_Y by 5-bit quarters of the second factor, ``|M_X|``, and
+                    both dividers loaded with 256 ``|M_r|`` and E_r
+N + 5 to N + 8      the quarters' products added in pairs, then whole, then D_c, then ``|D_c|``
+N + 5 to N + 15     one quotient bit a cycle
+N + 16              the sign, and 0 for a row without energy, give X_c and Y_c
+=================== ====================================================================================
+
+The results hold from cycle N + 17 (28 for N = 11) until the next start. The window's result reaches the tap
+bank no sooner than 45 cycles after the last beat, because ingress, the FIR, the error unit and the correlator
+take 45 advancing cycles and an advancing cycle is never shorter than a clock cycle. An assertion checks that
+the measurement is complete in every forming stage.
+
 Arithmetic
 ----------
 

@@ -88,7 +88,10 @@ tb_cpr_eq_error     the tracker's recursions and the errors over sequences of be
 tb_cpr_eq_grad      window sums and decisions against ``grad_vectors.py``, windows of 64 to 1024 beats, LOS,
                     reload, reinitialization and the skip after it
 tb_cpr_eq_taps      the update, saturation at both ends, pending spans, tap reset inside and outside them, tap
-                    writes and reports against ``taps_vectors.py``
+                    writes and reports against ``taps_vectors.py``, and row centring on written profiles:
+                    both rules in both directions, ties, limits below four, rows without energy, negative
+                    centroids, a move replaced by a tap reset, no move in frozen, LOS, reload,
+                    reinitialized or centring-off windows, and the ``moved_o`` pulse
 tb_cpr_eq_regs      every register, all strobe patterns, PSLVERR rules, reports with CLEAR in the same
                     cycle, counter saturation and resets in mid-transfer, against a model in the testbench
 =================== ======================================================================================
@@ -111,6 +114,8 @@ cpr_eq_taps.prove       Unbounded, on the tap bank driven by the real ingress: p
 cpr_eq_taps.changes     Unbounded: the accumulators change only at a report-beat load, an accepted write or a
                         tap reset outside a pending span.
 cpr_eq_taps.adapt       Unbounded: at most one change from adaptation between two window boundaries.
+cpr_eq_taps.moves       Unbounded: at most one row move between two window boundaries, for one result of an
+                        adapting window inside its pending span, formed before the report beat.
 cpr_eq_top_order.prove  Unbounded, on the real 12-lane top: the port rules in and after reset.
 cpr_eq_top_order.bmc    Bounded to 20 cycles on the real 12-lane top with the centre spike: every lane in
                         place, each marked beat delivered once and in order, the latency of 7, at most 8
