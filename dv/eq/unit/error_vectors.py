@@ -24,19 +24,20 @@ RING_GRID = 60
 ATAN = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5)
 
 # settings_t, most significant field first
-SETTINGS_FIELDS = [("mode", 2), ("mod_16qam", 1), ("freeze", 1), ("xy_align", 1), ("r2_qpsk", 16),
-                   ("r2_16qam", 16), ("level_qpsk", 8), ("level_16qam", 8), ("mu_cma", 5), ("mu_dd", 5),
-                   ("lambda", 5), ("xy_shift", 4), ("cma_shift", 5), ("glog", 3), ("auto_windows", 8),
-                   ("freq_smooth", 4), ("track_threshold", 20), ("ring_inner", 16), ("ring_outer", 16),
-                   ("los_threshold", 20), ("floor_threshold", 20), ("rho", 8)]
+SETTINGS_FIELDS = [("mode", 2), ("mod_16qam", 1), ("freeze", 1), ("xy_align", 1), ("centre", 1),
+                   ("r2_qpsk", 16), ("r2_16qam", 16), ("level_qpsk", 8), ("level_16qam", 8), ("mu_cma", 5),
+                   ("mu_dd", 5), ("lambda", 5), ("xy_shift", 4), ("cma_shift", 5), ("glog", 3),
+                   ("auto_windows", 8), ("freq_smooth", 4), ("track_threshold", 20), ("ring_inner", 16),
+                   ("ring_outer", 16), ("los_threshold", 20), ("floor_threshold", 20), ("rho", 8),
+                   ("centre_tc", 6), ("centre_td", 6)]
 WINDOW_FIELDS = SETTINGS_FIELDS + [("dd", 1), ("window_log", 4)]
 WINDOW_BITS = sum(width for _, width in WINDOW_FIELDS)
 
-SETTINGS_RESET = {"mode": 0, "mod_16qam": 0, "freeze": 0, "xy_align": 1, "r2_qpsk": 4050, "r2_16qam": 2970,
-                  "level_qpsk": 45, "level_16qam": 15, "mu_cma": 8, "mu_dd": 8, "lambda": 0, "xy_shift": 2,
-                  "cma_shift": 16, "glog": 0, "auto_windows": 16, "freq_smooth": 4, "track_threshold": 64,
-                  "ring_inner": 1100, "ring_outer": 3100, "los_threshold": 16, "floor_threshold": 64,
-                  "rho": 128, "dd": 0, "window_log": 6}
+SETTINGS_RESET = {"mode": 0, "mod_16qam": 0, "freeze": 0, "xy_align": 1, "centre": 1, "r2_qpsk": 4050,
+                  "r2_16qam": 2970, "level_qpsk": 45, "level_16qam": 15, "mu_cma": 8, "mu_dd": 8, "lambda": 0,
+                  "xy_shift": 2, "cma_shift": 16, "glog": 0, "auto_windows": 16, "freq_smooth": 4,
+                  "track_threshold": 64, "ring_inner": 1100, "ring_outer": 3100, "los_threshold": 16,
+                  "floor_threshold": 64, "rho": 128, "centre_tc": 6, "centre_td": 4, "dd": 0, "window_log": 6}
 
 COS_TABLE = [math.floor(TRIG_AMPLITUDE * math.cos(2.0 * math.pi * r / (4 * QUARTER)) + 0.5)
              for r in range(QUARTER + 1)]
