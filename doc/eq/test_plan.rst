@@ -136,7 +136,10 @@ tb_cpr_eq_grad      window sums and decisions against ``grad_vectors.py``, windo
                     each lag, the skip after a reinitialization or a move, and neighbouring windows whose
                     settings differ
 tb_cpr_eq_taps      the update, saturation at both ends, pending spans, tap reset inside and outside them, tap
-                    writes and reports against ``taps_vectors.py``
+                    writes and reports against ``taps_vectors.py``, and row centring on written profiles:
+                    both rules in both directions, ties, limits below four, rows without energy, negative
+                    centroids, a move replaced by a tap reset, no move in frozen, LOS, reload,
+                    reinitialized or centring-off windows, and the ``moved_o`` pulse
 tb_cpr_eq_regs      all registers and strobe patterns, PSLVERR rules, reports with CLEAR in the same
                     cycle, counter saturation, ``CENTROID`` held by reports of frozen windows and resets in
                     mid-transfer, against a model in the testbench
@@ -165,6 +168,9 @@ cpr_eq_taps.changes     unbounded Tap bank driven by the real The accumulators c
                                                               a pending span.
 cpr_eq_taps.adapt       unbounded Tap bank driven by the real At most one change from adaptation between two
                                   ingress                     window boundaries.
+cpr_eq_taps.moves       unbounded Tap bank driven by the real At most one row move between two window
+                                  ingress, with results as    boundaries.
+                                  the correlator gives them
 cpr_eq_top_order.prove  unbounded Real 12-lane top            The port rules in and after reset.
 cpr_eq_top_order.bmc    20 cycles Real 12-lane top with the   All lanes in place, each marked beat delivered
                                   centre spike                once and in order, the latency of 7, and at
