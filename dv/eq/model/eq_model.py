@@ -35,6 +35,7 @@ ADDR_RING = 0x024
 ADDR_LOS = 0x028
 ADDR_FLOOR = 0x02C
 ADDR_RHO = 0x030
+ADDR_CENTRE = 0x034
 ADDR_TAP_INDEX = 0x040
 ADDR_TAP_RE = 0x044
 ADDR_TAP_IM = 0x048
@@ -46,12 +47,14 @@ ADDR_LOS_COUNT = 0x060
 ADDR_RELOAD_COUNT = 0x064
 ADDR_OMEGA = 0x068
 ADDR_WINDOW_COUNT = 0x06C
+ADDR_SHIFT_COUNT = 0x070
+ADDR_CENTROID = 0x074
 
 ID_VALUE = 0x4551_5510
 
 # Settings registers: writable bits and reset value
 SETTINGS = {
-    ADDR_CTRL: (0x1F, 0x10),
+    ADDR_CTRL: (0x3F, 0x30),
     ADDR_R2: (0xFFFF_FFFF, (2970 << 16) | 4050),
     ADDR_DD_LEVEL: (0xFFFF, (15 << 8) | 45),
     ADDR_STEP: (0x0F1F_1F1F, (2 << 24) | (3 << 8) | 3),
@@ -62,23 +65,27 @@ SETTINGS = {
     ADDR_LOS: (0xF_FFFF, 16),
     ADDR_FLOOR: (0xF_FFFF, 64),
     ADDR_RHO: (0xFF, 128),
+    ADDR_CENTRE: (0x3F3F, (4 << 8) | 4),
 }
 TAP_INDEX_MASK = 0x7F
 READ_ONLY = (ADDR_ID, ADDR_STATUS, ADDR_BEAT_COUNT, ADDR_ERROR_POWER, ADDR_DEGEN_COUNT, ADDR_LOS_COUNT,
-             ADDR_RELOAD_COUNT, ADDR_OMEGA, ADDR_WINDOW_COUNT)
+             ADDR_RELOAD_COUNT, ADDR_OMEGA, ADDR_WINDOW_COUNT, ADDR_SHIFT_COUNT, ADDR_CENTROID)
 NAMES = {
     "ID": ADDR_ID, "CTRL": ADDR_CTRL, "COMMAND": ADDR_COMMAND, "R2": ADDR_R2, "DD_LEVEL": ADDR_DD_LEVEL,
     "STEP": ADDR_STEP, "WINDOW": ADDR_WINDOW, "TRACK": ADDR_TRACK, "TRACK_THRESHOLD": ADDR_TRACK_THRESHOLD,
-    "RING": ADDR_RING, "LOS": ADDR_LOS, "FLOOR": ADDR_FLOOR, "RHO": ADDR_RHO, "TAP_INDEX": ADDR_TAP_INDEX,
+    "RING": ADDR_RING, "LOS": ADDR_LOS, "FLOOR": ADDR_FLOOR, "RHO": ADDR_RHO, "CENTRE": ADDR_CENTRE,
+    "TAP_INDEX": ADDR_TAP_INDEX,
     "TAP_RE": ADDR_TAP_RE, "TAP_IM": ADDR_TAP_IM, "STATUS": ADDR_STATUS, "BEAT_COUNT": ADDR_BEAT_COUNT,
     "ERROR_POWER": ADDR_ERROR_POWER, "DEGEN_COUNT": ADDR_DEGEN_COUNT, "LOS_COUNT": ADDR_LOS_COUNT,
     "RELOAD_COUNT": ADDR_RELOAD_COUNT, "OMEGA": ADDR_OMEGA, "WINDOW_COUNT": ADDR_WINDOW_COUNT,
+    "SHIFT_COUNT": ADDR_SHIFT_COUNT, "CENTROID": ADDR_CENTROID,
 }
 
 MODE_CMA, MODE_DD, MODE_AUTO, MODE_DD3 = 0, 1, 2, 3
 COMMAND_TAP_RESET = 1
 COMMAND_CLEAR = 2
 COUNT_MAX = 0xFFFF
+WINDOW_COUNT_MOD = 1 << 32
 
 ACC_WIDTH = 24
 ACC_UNITY = 1 << 22
@@ -136,6 +143,7 @@ class WindowSettings:
     los: int
     floor: int
     rho: int
+    centre: int
     dd: bool
 
     @property
@@ -155,6 +163,18 @@ class WindowSettings:
         return bool(self.ctrl & 16)
 
     @property
+    def centring(self):
+        return bool(self.ctrl & 32)
+
+    @property
+    def centre_tc(self):
+        return self.centre & 0x3F
+
+    @property
+    def centre_td(self):
+        return (self.centre >> 8) & 0x3F
+
+    @property
     def window_log(self):
         return 6 + min(self.window & 7, 4)
 
@@ -172,6 +192,8 @@ class Report:
     error_power: int
     omega: int
     update: object  # accumulators to load at the report beat, None for a frozen window
+    move: object = None  # row move of row centring, ("xy" or "y", +1 for h(k + 2) or -1 for h(k - 2))
+    centroid: object = None  # (X, Y) for CENTROID, None for a frozen window
 
 
 class Equalizer:
@@ -267,7 +289,7 @@ class Equalizer:
         self.auto_count = 0
         self.previous_mode = None
         self.restart = False
-        self.previous_reinit = False
+        self.skip_degeneracy = False
         self.report = None
         # tracker
         self.F = 0j
@@ -282,6 +304,8 @@ class Equalizer:
         self.los_count = 0
         self.reload_count = 0
         self.window_count = 0
+        self.shift_count = 0
+        self.centroid = (0, 0)
         self.trace = []
 
     # Status
@@ -297,7 +321,7 @@ class Equalizer:
         dd = mode in (MODE_DD, MODE_DD3) or (mode == MODE_AUTO and ((regs[ADDR_WINDOW] >> 8) & 0xFF) == 0)
         return WindowSettings(ctrl, regs[ADDR_R2], regs[ADDR_DD_LEVEL], regs[ADDR_STEP], regs[ADDR_WINDOW],
                               regs[ADDR_TRACK], regs[ADDR_TRACK_THRESHOLD], regs[ADDR_RING], regs[ADDR_LOS],
-                              regs[ADDR_FLOOR], regs[ADDR_RHO], dd)
+                              regs[ADDR_FLOOR], regs[ADDR_RHO], regs[ADDR_CENTRE], dd)
 
     def window_in_progress(self):
         """Settings of the window in progress: the registers before the first beat, else the last window's
@@ -349,6 +373,11 @@ class Equalizer:
             return _word(self.omega_report), 0
         if addr == ADDR_WINDOW_COUNT:
             return self.window_count, 0
+        if addr == ADDR_SHIFT_COUNT:
+            return self.shift_count, 0
+        if addr == ADDR_CENTROID:
+            x, y = (_word(v) & 0xFFFF for v in self.centroid)
+            return (y << 16) | x, 0
         return 0, 1
 
     def write(self, addr, data, strb=0xF):
@@ -375,6 +404,7 @@ class Equalizer:
             if strb & 1:
                 if data & COMMAND_CLEAR:
                     self.degen_count = self.los_count = self.reload_count = self.window_count = 0
+                    self.shift_count = 0
                 if data & COMMAND_TAP_RESET:
                     self.tap_reset()
             return 0
@@ -419,7 +449,10 @@ class Equalizer:
         self.los_count = min(self.los_count + int(report.los), COUNT_MAX)
         self.reload_count = min(self.reload_count + int(report.reload), COUNT_MAX)
         self.degen_count = min(self.degen_count + int(report.reinit), COUNT_MAX)
-        self.window_count = min(self.window_count + 1, COUNT_MAX)
+        self.shift_count = min(self.shift_count + int(report.move is not None), COUNT_MAX)
+        self.window_count = (self.window_count + 1) % WINDOW_COUNT_MOD
+        if report.centroid is not None:
+            self.centroid = report.centroid
 
     def taps_in_use(self):
         if self.float_mode:
@@ -565,9 +598,11 @@ class Equalizer:
         py = self._mean(sums["py"], log)
         los = pin < win.los
         reload = reinit = False
-        update = None
+        update = move = centroid = None
         self._reinit_flag = False
         if not win.freeze:
+            rows = self.row_energy()
+            centroid = self._centroid(rows)
             if los:
                 update = self.H.copy()
             elif win.mode in (MODE_CMA, MODE_AUTO) and (px < win.floor or py < win.floor):
@@ -576,12 +611,17 @@ class Equalizer:
             else:
                 update = self._step(win, sums, log, px, py)
                 reinit = self._reinit_flag
-        self.previous_reinit = reinit
+                if not reinit and win.centring:
+                    move = self._centre_move(win, rows)
+                    if move is not None:
+                        update = self._shift_rows(update, move)
+        self.skip_degeneracy = reinit or move is not None
         error_power = sums["we"] if self.float_mode else int(sums["we"])
-        self.report = Report(los, reload, reinit, error_power, sums["omega"], update)
+        self.report = Report(los, reload, reinit, error_power, sums["omega"], update, move, centroid)
         self.trace.append({"window": self.window_number, "beat": self.beat_count, "los": los, "reload": reload,
                            "reinit": reinit, "error_power": sums["we"], "omega": sums["omega"],
-                           "dd": win.dd, "frozen": win.freeze, "delta": self._mean_delta(sums, log)})
+                           "dd": win.dd, "frozen": win.freeze, "delta": self._mean_delta(sums, log),
+                           "move": move, "centroid": centroid})
 
     def _mean_delta(self, sums, log):
         if self.float_mode:
@@ -589,7 +629,7 @@ class Equalizer:
         return signed(int(sums["delta"]) >> log, 16)
 
     def _degenerate(self, win, sums, log, px, py):
-        if win.dd or win.rho == 0 or self.previous_reinit:
+        if win.dd or win.rho == 0 or self.skip_degeneracy:
             return False
         # The lag sums have one term a pair where the powers have two, so they are doubled
         for lag, c in enumerate(sums["c"]):
@@ -621,6 +661,74 @@ class Equalizer:
             im = self._sat(row.imag + self._rnd(d * row.real, shift), ACC_WIDTH)
             h[2:4] = re + 1j * im
         assert h.shape == (4, n)
+        return h
+
+    # Row centring
+
+    def row_energy(self):
+        """(E, M) of the X and Y rows on the taps in use: integers on q = T >>> 4 in the bit-true form, floats
+        on the unrounded taps in the float form. M is the energy moment about the centre tap."""
+        t = self.taps_in_use()
+        if not self.float_mode:
+            t = np.floor(t.real / 16.0) + 1j * np.floor(t.imag / 16.0)
+        energy = t.real ** 2 + t.imag ** 2
+        lever = np.arange(self.taps) - (self.taps - 1) // 2
+        rows = []
+        for first in (0, 2):
+            e = energy[first] + energy[first + 1]
+            if self.float_mode:
+                rows.append((float(np.sum(e)), float(lever @ e)))
+            else:
+                e = [int(v) for v in e]
+                rows.append((sum(e), sum(int(k) * v for k, v in zip(lever, e))))
+        return rows
+
+    def _centroid(self, rows):
+        """CENTROID's fields, 256 M / E rounded towards zero, 0 for a row without energy."""
+        fields = []
+        for energy, moment in rows:
+            if energy == 0:
+                fields.append(0)
+            elif self.float_mode:
+                fields.append(math.trunc(256.0 * moment / energy))
+            else:
+                value = abs(256 * moment) // energy
+                fields.append(value if moment >= 0 else -value)
+        return tuple(fields)
+
+    def _centre_move(self, win, rows):
+        (ex, mx), (ey, my) = rows
+        tc, td = win.centre_tc, win.centre_td
+        if self.float_mode:
+            if ex == 0:
+                return None
+            cx = mx / ex
+            if abs(cx) > tc / 4.0:
+                return ("xy", 1 if cx > 0 else -1)
+            if ey == 0:
+                return None
+            apart = my / ey - cx
+            if abs(apart) > td / 4.0:
+                return ("y", 1 if apart > 0 else -1)
+            return None
+        if 4 * abs(mx) > tc * ex:
+            return ("xy", 1 if mx > 0 else -1)
+        d = my * ex - mx * ey
+        if 4 * abs(d) > td * ex * ey:
+            return ("y", 1 if d > 0 else -1)
+        return None
+
+    def _shift_rows(self, h, move):
+        """Moves whole rows by two taps: +1 gives h(k) = h(k + 2), -1 gives h(k) = h(k - 2), zeros shifted in."""
+        rows, direction = move
+        h = h.copy()
+        for f in ((0, 1, 2, 3) if rows == "xy" else (2, 3)):
+            moved = np.zeros(self.taps, dtype=complex)
+            if direction > 0:
+                moved[:-2] = h[f, 2:]
+            else:
+                moved[2:] = h[f, :-2]
+            h[f] = moved
         return h
 
 

@@ -193,13 +193,13 @@ def test_tracker_and_cma_error_against_scalar_integers():
 
 def test_register_reset_values():
     eq = em.Equalizer(12)
-    want = {em.ADDR_ID: 0x4551_5510, em.ADDR_CTRL: 0x10, em.ADDR_COMMAND: 0, em.ADDR_R2: (2970 << 16) | 4050,
+    want = {em.ADDR_ID: 0x4551_5510, em.ADDR_CTRL: 0x30, em.ADDR_COMMAND: 0, em.ADDR_R2: (2970 << 16) | 4050,
             em.ADDR_DD_LEVEL: (15 << 8) | 45, em.ADDR_STEP: 0x0200_0303, em.ADDR_WINDOW: 0x1000,
             em.ADDR_TRACK: 0x1004, em.ADDR_TRACK_THRESHOLD: 64, em.ADDR_RING: (3100 << 16) | 1100,
-            em.ADDR_LOS: 16, em.ADDR_FLOOR: 64, em.ADDR_RHO: 128, em.ADDR_TAP_INDEX: 0,
+            em.ADDR_LOS: 16, em.ADDR_FLOOR: 64, em.ADDR_RHO: 128, em.ADDR_CENTRE: 0x0404, em.ADDR_TAP_INDEX: 0,
             em.ADDR_TAP_RE: 0, em.ADDR_TAP_IM: 0, em.ADDR_STATUS: 0, em.ADDR_BEAT_COUNT: 0,
             em.ADDR_ERROR_POWER: 0, em.ADDR_DEGEN_COUNT: 0, em.ADDR_LOS_COUNT: 0, em.ADDR_RELOAD_COUNT: 0,
-            em.ADDR_OMEGA: 0, em.ADDR_WINDOW_COUNT: 0}
+            em.ADDR_OMEGA: 0, em.ADDR_WINDOW_COUNT: 0, em.ADDR_SHIFT_COUNT: 0, em.ADDR_CENTROID: 0}
     for addr, value in want.items():
         assert eq.read(addr) == (value, 0), hex(addr)
     eq.write(em.ADDR_TAP_INDEX, CENTRE)
@@ -210,7 +210,7 @@ def test_register_reset_values():
 
 def test_pslverr_rules():
     eq = em.Equalizer(12)
-    for addr in (0x034, 0x038, 0x03C, 0x04C, 0x070, 0x0FC, 0x100, 0xFFC):
+    for addr in (0x038, 0x03C, 0x04C, 0x078, 0x07C, 0x080, 0x0FC, 0x100, 0xFFC):
         assert eq.read(addr)[1] == 1
         assert eq.write(addr, 0xFFFF_FFFF) == 1
     for addr in em.READ_ONLY:
@@ -224,6 +224,9 @@ def test_pslverr_rules():
     assert eq.write(em.ADDR_TAP_IM, 1) == 1
     eq.write(em.ADDR_TAP_INDEX, 0xFF)
     assert eq.read(em.ADDR_TAP_INDEX) == (0x7F, 0)
+    assert eq.write(em.ADDR_CENTRE, 0xFFFF_FFFF) == 0
+    assert eq.read(em.ADDR_CENTRE) == (0x3F3F, 0)
+    assert em.ADDR_SHIFT_COUNT in em.READ_ONLY and em.ADDR_CENTROID in em.READ_ONLY
 
 
 def test_strobes_masks_and_low_address_bits():
@@ -233,7 +236,10 @@ def test_strobes_masks_and_low_address_bits():
     eq.write(em.ADDR_STEP + 3, 0, 0x2)
     assert eq.read(em.ADDR_STEP)[0] == 0x0F1F_001F
     eq.write(em.ADDR_CTRL, 0xFFFF_FFFF, 0)
-    assert eq.read(em.ADDR_CTRL)[0] == 0x10
+    assert eq.read(em.ADDR_CTRL)[0] == 0x30
+    eq.write(em.ADDR_CTRL, 0xFFFF_FFFF, 0x1)
+    assert eq.read(em.ADDR_CTRL)[0] == 0x3F
+    eq.write(em.ADDR_CTRL, 0x30)
     eq.write(em.ADDR_COMMAND, 0x3, 0x2)
     eq.write(em.ADDR_CTRL, 0x18)
     eq.write(em.ADDR_TAP_INDEX, 2)
@@ -398,3 +404,276 @@ def test_float_and_bit_true_agree_on_a_noise_free_channel():
     assert beq.degen_count == feq.degen_count
     assert beq.reload_count == feq.reload_count == 0
     assert np.max(np.abs(beq.H - feq.H)) < 0.05 * (1 << 22)
+
+
+# Row centring
+
+CTRL_XY_ALIGN = 0x10
+CTRL_FREEZE = 0x08
+CTRL_CENTRE = 0x20
+STEP_STILL = 0x0000_1F1F  # steps of 2^-31 round to zero, so only centring moves the taps
+XX, XY, YX, YY = range(4)
+
+
+def q_tap(q):
+    """Accumulator whose 12-bit tap is 16 q, so that q = T >>> 4 exactly."""
+    return complex(q) * (1 << 16)
+
+
+def loaded(taps, ctrl=CTRL_CENTRE, float_mode=False, **regs):
+    """A 12-lane model with its taps written while frozen, released under ctrl before the first beat."""
+    eq = em.Equalizer(12, float_mode=float_mode)
+    eq.write(em.ADDR_STEP, STEP_STILL)
+    eq.write(em.ADDR_RHO, 0)
+    for name, value in regs.items():
+        eq.write(em.NAMES[name], value)
+    eq.write(em.ADDR_CTRL, ctrl | CTRL_FREEZE)
+    for index in range(4 * N):
+        value = taps.get(divmod(index, N), 0)
+        eq.write(em.ADDR_TAP_INDEX, index)
+        assert eq.write(em.ADDR_TAP_RE, int(value.real)) == 0
+        assert eq.write(em.ADDR_TAP_IM, int(value.imag)) == 0
+    eq.write(em.ADDR_CTRL, ctrl)
+    return eq
+
+
+def spikes(x_at, y_at, y_filter=YY, gain=64):
+    return {(XX, x_at): q_tap(gain), (y_filter, y_at): q_tap(gain)}
+
+
+def moved(h, filters, direction):
+    h = h.copy()
+    for f in filters:
+        row = np.zeros(N, dtype=complex)
+        if direction > 0:
+            row[:-2] = h[f, 2:]
+        else:
+            row[2:] = h[f, :-2]
+        h[f] = row
+    return h
+
+
+def to_report(eq, rng, windows=1):
+    """Runs `windows` windows of 64 beats and the next window up to, not including, its report beat."""
+    run_beats(eq, rng, 64 * windows + em.K_UPDATE, 40)
+
+
+@pytest.mark.parametrize("direction", [1, -1])
+def test_centring_moves_both_rows_for_the_x_row(direction):
+    rng = np.random.default_rng(30)
+    eq = loaded(spikes(CENTRE + 2 * direction, CENTRE))
+    before = eq.H.copy()
+    to_report(eq, rng)
+    assert eq.report.move == ("xy", direction)
+    assert np.array_equal(eq.H, before) and eq.read(em.ADDR_SHIFT_COUNT) == (0, 0)
+    run_beats(eq, rng, 1, 40)
+    assert np.array_equal(eq.H, moved(before, (XX, XY, YX, YY), direction))
+    assert eq.read(em.ADDR_SHIFT_COUNT) == (1, 0)
+    assert eq.read(em.ADDR_CENTROID) == ((512 * direction) & 0xFFFF, 0)
+
+
+@pytest.mark.parametrize("direction", [1, -1])
+@pytest.mark.parametrize("float_mode", [False, True])
+def test_centring_moves_the_y_row_towards_the_x_row(direction, float_mode):
+    rng = np.random.default_rng(31)
+    eq = loaded(spikes(CENTRE, CENTRE + 2 * direction, YX), float_mode=float_mode)
+    before = eq.H.copy()
+    to_report(eq, rng)
+    run_beats(eq, rng, 1, 40)
+    assert eq.trace[0]["move"] == ("y", direction)
+    # the float form's step of 2^-31 is not rounded away
+    assert np.allclose(eq.H, moved(before, (YX, YY), direction), rtol=0, atol=1e-3)
+    assert eq.read(em.ADDR_SHIFT_COUNT) == (1, 0)
+    assert eq.read(em.ADDR_CENTROID) == (((512 * direction) & 0xFFFF) << 16, 0)
+    # in line now, so the next window keeps the rows
+    to_report(eq, rng)
+    run_beats(eq, rng, 1, 40)
+    assert eq.trace[1]["move"] is None and eq.read(em.ADDR_SHIFT_COUNT) == (1, 0)
+
+
+def test_centring_leaves_rows_without_energy():
+    rng = np.random.default_rng(32)
+    # DD, so that a dead output is not reloaded
+    ctrl = CTRL_CENTRE | em.MODE_DD
+    cases = [
+        ({(YY, CENTRE + 4): q_tap(64)}, (0, 1024)),  # X row empty
+        ({(XX, CENTRE + 4): q_tap(64)}, None),  # Y row empty, the X row still moves
+        ({}, (0, 0)),  # both empty
+        # a tap of 15 is zero after >>> 4, so the Y row has no energy although the taps are not zero
+        ({(XX, CENTRE): q_tap(64), (YY, CENTRE + 4): complex(15 << 12, 15 << 12)}, (0, 0)),
+    ]
+    for taps, centroid in cases:
+        eq = loaded(taps, ctrl)
+        to_report(eq, rng)
+        run_beats(eq, rng, 1, 40)
+        rows = eq.trace[0]["move"]
+        if centroid is None:
+            assert rows == ("xy", 1)
+            continue
+        assert rows is None and eq.read(em.ADDR_SHIFT_COUNT) == (0, 0), taps
+        x, y = centroid
+        assert eq.read(em.ADDR_CENTROID) == (((y & 0xFFFF) << 16) | (x & 0xFFFF), 0)
+
+
+@pytest.mark.parametrize("float_mode", [False, True])
+def test_centring_thresholds_at_equality(float_mode):
+    rng = np.random.default_rng(33)
+    # X row: energy 64 at the centre (XX) and 64 two taps later (XY, imaginary), so 4 M = 4 E exactly
+    x_row = {(XX, CENTRE): q_tap(8), (XY, CENTRE + 2): q_tap(8j)}
+    # Y row: energy 64 at the centre (YX) and 64 two taps later (YY), one tap from an X row at the centre
+    y_row = {(YX, CENTRE): q_tap(8), (YY, CENTRE + 2): q_tap(-8)}
+    centred_x = {(XX, CENTRE): q_tap(8)}
+    cases = [
+        ({**x_row, (YY, CENTRE): q_tap(8)}, 0x0404, None),
+        ({**x_row, (YY, CENTRE): q_tap(8)}, 0x0403, ("xy", 1)),
+        ({**x_row, (YY, CENTRE): q_tap(8), (XY, CENTRE + 2): q_tap(8 + 1j)}, 0x0404, ("xy", 1)),
+        ({**centred_x, **y_row}, 0x0404, None),
+        ({**centred_x, **y_row}, 0x0304, ("y", 1)),
+        ({**centred_x, **y_row}, 0x0400, None),
+    ]
+    for taps, centre, move in cases:
+        eq = loaded(taps, CENTRE=centre, float_mode=float_mode)
+        to_report(eq, rng)
+        assert eq.report.move == move, (taps, hex(centre))
+
+
+def test_centring_limits_in_quarter_taps():
+    rng = np.random.default_rng(34)
+    # Y row centroid 1.5 taps after the X row's: moves for TD below 6 quarter taps only
+    taps = {(XX, CENTRE): q_tap(64), (YY, CENTRE + 1): q_tap(32), (YX, CENTRE + 2): q_tap(32j)}
+    for td, move in ((5, ("y", 1)), (6, None), (7, None)):
+        eq = loaded(taps, CENTRE=(td << 8) | 63)
+        to_report(eq, rng)
+        assert eq.report.move == move, td
+    assert eq.report.centroid == (0, 384)
+
+
+def test_centring_move_lands_at_the_report_beat():
+    rng = np.random.default_rng(35)
+    eq = loaded(spikes(CENTRE, CENTRE + 2))
+    before = eq.H.copy()
+    run_beats(eq, rng, 64, 40)
+    assert eq.pending and eq.report.move == ("y", 1)
+    run_beats(eq, rng, em.K_UPDATE, 40)
+    assert np.array_equal(eq.H, before) and eq.read(em.ADDR_CENTROID) == (0, 0)
+    # beat K of the next window: the Y output takes sample 2k - 4 again, not 2k - 6
+    x, y = random_beat(rng, 12, 40)
+    previous_y = eq.hist_y.copy()
+    _, oy = eq.beat(x, y)
+    samples = np.concatenate((previous_y, y))
+    assert np.array_equal(oy, samples[2 * np.arange(12) + N - 1 - CENTRE])
+    assert np.array_equal(eq.H, moved(before, (YX, YY), 1))
+    assert eq.read(em.ADDR_SHIFT_COUNT) == (1, 0)
+    assert eq.read(em.ADDR_CENTROID) == (512 << 16, 0)
+
+
+def test_centring_move_replaced_by_tap_reset_is_counted():
+    rng = np.random.default_rng(36)
+    eq = loaded(spikes(CENTRE - 2, CENTRE - 2))
+    run_beats(eq, rng, 70, 40)
+    assert eq.pending and eq.report.move == ("xy", -1)
+    eq.write(em.ADDR_COMMAND, em.COMMAND_TAP_RESET)
+    run_beats(eq, rng, em.K_UPDATE - 6 + 1, 40)
+    assert np.array_equal(eq.H, eq.spike())
+    assert eq.read(em.ADDR_SHIFT_COUNT) == (1, 0)
+
+
+def test_centring_count_saturates_and_clears():
+    rng = np.random.default_rng(37)
+    eq = loaded(spikes(CENTRE, CENTRE + 2))
+    eq.shift_count = em.COUNT_MAX - 1
+    to_report(eq, rng)
+    run_beats(eq, rng, 1, 40)
+    assert eq.read(em.ADDR_SHIFT_COUNT) == (em.COUNT_MAX, 0)
+    eq.H = moved(eq.H, (YX, YY), -1)
+    to_report(eq, rng)
+    run_beats(eq, rng, 1, 40)
+    assert eq.read(em.ADDR_SHIFT_COUNT) == (em.COUNT_MAX, 0)
+    centroid = eq.read(em.ADDR_CENTROID)
+    eq.write(em.ADDR_COMMAND, em.COMMAND_CLEAR)
+    assert eq.read(em.ADDR_SHIFT_COUNT) == (0, 0) and eq.read(em.ADDR_CENTROID) == centroid != (0, 0)
+
+
+def test_no_move_in_frozen_los_reload_or_reinit_windows():
+    rng = np.random.default_rng(38)
+    zero = np.zeros(24, dtype=complex)
+
+    # frozen: neither a move nor a centroid
+    eq = loaded(spikes(CENTRE, CENTRE + 2), CTRL_CENTRE | CTRL_FREEZE)
+    run_beats(eq, rng, 3 * 64, 40)
+    assert eq.read(em.ADDR_SHIFT_COUNT) == (0, 0) and eq.read(em.ADDR_CENTROID) == (0, 0)
+    assert np.array_equal(eq.H, loaded(spikes(CENTRE, CENTRE + 2)).H)
+
+    # centring off: the centroid is reported, the rows stay
+    eq = loaded(spikes(CENTRE, CENTRE + 2), em.MODE_CMA)
+    to_report(eq, rng)
+    run_beats(eq, rng, 1, 40)
+    assert eq.trace[0]["move"] is None and eq.read(em.ADDR_CENTROID) == (512 << 16, 0)
+
+    # loss of signal
+    eq = loaded(spikes(CENTRE, CENTRE + 2))
+    for _ in range(64 + em.K_UPDATE + 1):
+        eq.beat(zero, zero)
+    assert eq.los_count == 1 and eq.trace[0]["move"] is None and eq.read(em.ADDR_SHIFT_COUNT) == (0, 0)
+    assert eq.read(em.ADDR_CENTROID) == (512 << 16, 0)
+
+    # reload: a floor that every output misses
+    eq = loaded(spikes(CENTRE, CENTRE + 2), FLOOR=0xF_FFFF)
+    to_report(eq, rng)
+    run_beats(eq, rng, 1, 40)
+    assert eq.reload_count == 1 and eq.trace[0]["move"] is None and np.array_equal(eq.H, eq.spike())
+
+    # reinitialization: the Y output is the X input a symbol late, a lag-one degeneracy
+    eq = loaded(spikes(CENTRE, CENTRE + 2, YX), RHO=128)
+    to_report(eq, rng)
+    run_beats(eq, rng, 1, 40)
+    assert eq.degen_count == 1 and eq.trace[0]["move"] is None and eq.read(em.ADDR_SHIFT_COUNT) == (0, 0)
+
+
+def test_degeneracy_skipped_in_the_window_after_a_move():
+    """Y row a copy of the X row, both two taps early. Window 0 tests no degeneracy (RHO 0) and moves both
+    rows, window 1 is degenerate at lag 0 all through but skipped, window 2 reinitializes."""
+    for centring, reinit_window in ((True, 2), (False, 1)):
+        rng = np.random.default_rng(39)
+        ctrl = CTRL_CENTRE if centring else em.MODE_CMA
+        eq = loaded({(XX, CENTRE - 2): q_tap(64), (YX, CENTRE - 2): q_tap(64)}, ctrl)
+        run_beats(eq, rng, 1, 40)
+        eq.write(em.ADDR_RHO, 128)
+        run_beats(eq, rng, 3 * 64 - 1, 40)
+        flags = [(t["move"], t["reinit"]) for t in eq.trace]
+        assert flags[0] == ((("xy", -1) if centring else None), False)
+        assert [t["reinit"] for t in eq.trace].index(True) == reinit_window, flags
+
+
+def test_centroid_rounds_towards_zero():
+    rng = np.random.default_rng(40)
+    # X row: 64 at the centre and 16 a tap early, 256 (-16 / 80) = -51.2; Y row the mirror image
+    taps = {(XX, CENTRE): q_tap(8), (XY, CENTRE - 1): q_tap(4j), (YY, CENTRE): q_tap(-8j), (YX, CENTRE + 1): q_tap(4)}
+    for float_mode in (False, True):
+        eq = loaded(taps, float_mode=float_mode)
+        to_report(eq, rng)
+        run_beats(eq, rng, 1, 40)
+        assert eq.trace[0]["move"] is None
+        assert eq.centroid == (-51, 51)
+        assert eq.read(em.ADDR_CENTROID) == ((51 << 16) | (-51 & 0xFFFF), 0)
+
+
+def test_centring_q_floors_negative_taps():
+    """T >>> 4 floors, so a tap of -1 counts as q = -1 (energy 1) and a tap of +15 as 0."""
+    eq = loaded({(XX, CENTRE): q_tap(0), (XX, CENTRE + 1): complex(-1 << 12, 15 << 12)}, em.MODE_DD)
+    assert eq.row_energy() == [(1, 1), (0, 0)]
+
+
+def test_centre_settings_take_effect_at_the_next_window():
+    rng = np.random.default_rng(41)
+    eq = loaded(spikes(CENTRE, CENTRE + 2), CENTRE=0x0C04)
+    run_beats(eq, rng, 10, 40)
+    eq.write(em.ADDR_CENTRE, 0x0404)
+    eq.write(em.ADDR_CTRL, em.MODE_CMA)
+    run_beats(eq, rng, 64 - 10 + 20, 40)
+    assert eq.trace[0]["move"] is None
+    eq.write(em.ADDR_CTRL, CTRL_CENTRE)
+    run_beats(eq, rng, 64 - 20, 40)
+    assert eq.trace[1]["move"] is None
+    run_beats(eq, rng, 64, 40)
+    assert eq.trace[2]["move"] == ("y", 1)
