@@ -20,7 +20,7 @@ CFG_DEFAULTS = {"sink": "always", "ready_pct": 100, "seed": 1, "watchdog": 4000,
 
 # Reads of ID that run before a reset under a sink that can stall, so that every accepted beat has left
 DRAIN_READS = 32
-UNMAPPED = [0x034, 0x038, 0x03C, 0x04C, 0x070, 0x07C, 0x0FC, 0x100, 0x400, 0xFFC]
+UNMAPPED = [0x038, 0x03C, 0x04C, 0x078, 0x07C, 0x080, 0x0FC, 0x100, 0x400, 0xFFC]
 
 
 def seed_number(value):
@@ -225,7 +225,7 @@ class CaseBuilder:
             for addr in list(em.SETTINGS) + [em.ADDR_ID, em.ADDR_COMMAND, em.ADDR_TAP_INDEX, em.ADDR_STATUS,
                                             em.ADDR_BEAT_COUNT, em.ADDR_ERROR_POWER, em.ADDR_DEGEN_COUNT,
                                             em.ADDR_LOS_COUNT, em.ADDR_RELOAD_COUNT, em.ADDR_OMEGA,
-                                            em.ADDR_WINDOW_COUNT]:
+                                            em.ADDR_WINDOW_COUNT, em.ADDR_SHIFT_COUNT, em.ADDR_CENTROID]:
                 self.read(addr)
             self.tap_read(0)
             self.tap_read((em.TAPS - 1) // 2)
@@ -344,7 +344,8 @@ class Runner:
             b.reset(step.get("cycles", 4), step.get("drain", True))
         elif op == "monitors":
             for addr in (em.ADDR_STATUS, em.ADDR_BEAT_COUNT, em.ADDR_ERROR_POWER, em.ADDR_DEGEN_COUNT,
-                         em.ADDR_LOS_COUNT, em.ADDR_RELOAD_COUNT, em.ADDR_OMEGA, em.ADDR_WINDOW_COUNT):
+                         em.ADDR_LOS_COUNT, em.ADDR_RELOAD_COUNT, em.ADDR_OMEGA, em.ADDR_WINDOW_COUNT,
+                         em.ADDR_SHIFT_COUNT, em.ADDR_CENTROID):
                 b.read(addr)
         elif op == "expect_model":
             # a check of the model's own state, so that a case does what its definition says
