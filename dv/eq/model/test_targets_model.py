@@ -25,9 +25,9 @@ MODELS = {"float64": True, "bit-true": False}
 # lag-one correlations sum one term a pair against powers of two terms a pair, so at 128 they never fire.
 STEP_MU3 = (2 << 24) | (3 << 8) | 3
 SETTINGS = {"STEP": STEP_MU3, "RHO": 32}
-CTRL_CMA = 0x10
-CTRL_DD = 0x11
-CTRL_AUTO = 0x12
+CTRL_CMA = 0x30  # X-Y alignment and row centring on, as after reset
+CTRL_DD = 0x31
+CTRL_AUTO = 0x32
 QAM16 = 0x04
 
 # Acquisition
@@ -40,6 +40,12 @@ SNR_MARGIN_DB = 1.5  # converged SNR at least SNR_DB minus this, metric losses i
 XY_BOUND_DEG = 3.0
 LINEWIDTH_T = 1e-4
 FREQ_MAX = 1 / 8
+
+# Row centring: channels of their own with DGD up to the specified 0.3 symbol. A move made by a window that
+# ends after the acquisition bound counts as a move after convergence.
+CENTRING_SEEDS = range(1000, 1000 + CHANNELS)
+CENTRING_DGD_MAX = 0.3
+CONVERGED_BEATS = ACQUIRE_BEATS
 
 # Tracking and DD
 POL_RATE = 50e3
@@ -94,18 +100,54 @@ def steady_dd(out_x, out_y, chan, eq):
     return mt.measure(out_x[lo:], out_y[lo:], chan["sym_x"][lo:], chan["sym_y"][lo:], start=0), start
 
 
+def moves_of(eq):
+    """Row moves of a run: the window, the beats accepted at its end and the kind, such as y+1 for a Y row
+    moved to h(k + 2)."""
+    return [{"window": t["window"], "end": t["beat"], "kind": f"{t['move'][0]}{t['move'][1]:+d}"}
+            for t in eq.trace if t["move"]]
+
+
+def skew_of(result):
+    """X-Y delay in symbols, the X output's delay against the sent symbols less the Y output's."""
+    return result["assignment"]["x"][1] - result["assignment"]["y"][1]
+
+
+def late_moves(moves):
+    return [m for m in moves if m["end"] > CONVERGED_BEATS]
+
+
+def show_moves(moves):
+    return ", ".join(f"{m['kind']} at {m['end']}" for m in moves) or "none"
+
+
 def run_job(job):
     function, args = job
     return function(args)
 
 
+# Groups of runs each test reads, so that a run of some tests (pytest -k) makes only their runs
+NEEDS = {
+    "test_cma_acquisition": ("acquisition",), "test_xy_phase": ("acquisition",),
+    "test_row_centring": ("centring", "rotation"), "test_rotation_penalty": ("rotation",),
+    "test_dd_above_cma_16qam": ("qam",), "test_dd_frequency_offset": ("frequency",),
+}
+_wanted = set()
 _results = {}
 
 
+@pytest.fixture(scope="session", autouse=True)
+def wanted_groups(request):
+    for item in request.session.items:
+        _wanted.update(NEEDS.get(getattr(item, "originalname", item.name), ()))
+
+
 def results(group):
-    """Every group's runs go through one pool, longest first, the first time any group is asked for."""
-    if not _results:
-        jobs = [(name, args, function) for name, function, arglist in plan() for args in arglist]
+    """The runs of every group the selected tests read go through one pool, longest first, the first time
+    any group is asked for."""
+    if group not in _results:
+        groups = (_wanted | {group}) - set(_results)
+        jobs = [(name, args, function) for name, function, arglist in plan() if name in groups
+                for args in arglist]
         jobs.sort(key=lambda job: -job[2].__dict__.get("beats", 0))
         with multiprocessing.get_context("fork").Pool(JOBS) as pool:
             values = pool.map(run_job, [(function, args) for _, args, function in jobs], chunksize=1)
@@ -135,8 +177,8 @@ def acquire_one(job):
     events = sum(1 for t in eq.trace if t["reload"] or t["reinit"])
     return {"seed": seed, "settle": settle, "final": result["final_db"], "snr": result["snr"],
             "degenerate": result["degenerate"], "xy": result["xy_deg"], "acquired": acquired, "events": events,
-            "dgd": chan["params"]["dgd"], "cd": chan["params"]["cd"],
-            "skew": result["assignment"]["x"][1] - result["assignment"]["y"][1]}
+            "dgd": chan["params"]["dgd"], "cd": chan["params"]["cd"], "skew": skew_of(result),
+            "moves": moves_of(eq)}
 
 
 def acquisition(model):
@@ -156,8 +198,17 @@ def test_cma_acquisition(model):
     print(f"  settle beats median {np.median(settle):.0f}, 99th {np.sort(settle)[-2]:.0f}, max {settle.max():.0f}; "
           f"final SNR min {final.min():.2f} median {np.median(final):.2f} dB at {SNR_DB} dB; "
           f"reloads and reinitializations {sum(r['events'] for r in results)}")
-    skewed = sum(1 for r in results if r["skew"])
-    print(f"  X and Y outputs a symbol or more apart on {skewed} channels")
+    skewed = [r for r in results if r["skew"]]
+    moves = [m for r in results for m in r["moves"]]
+    print(f"  X and Y outputs a symbol or more apart at the end on {len(skewed)} channels, "
+          f"{sum(r['dgd'] > CENTRING_DGD_MAX for r in skewed)} of them with DGD above {CENTRING_DGD_MAX} symbol; "
+          f"row moves {len(moves)} on {sum(1 for r in results if r['moves'])} channels, "
+          f"{len(late_moves(moves))} after beat {CONVERGED_BEATS}")
+    for r in skewed:
+        print(f"  skewed: seed {r['seed']} X-Y delay {r['skew']:+d} dgd {r['dgd']:.2f} moves {show_moves(r['moves'])}")
+    for r in results:
+        if r["moves"] and not r["skew"]:
+            print(f"  moved: seed {r['seed']} dgd {r['dgd']:.2f} moves {show_moves(r['moves'])}")
     for r in results:
         if not r["acquired"]:
             print(f"  missed: seed {r['seed']} settle {r['settle']:.0f} final {r['final']:.2f} dB "
@@ -177,6 +228,62 @@ def test_xy_phase(model):
     assert xy.max() <= XY_BOUND_DEG
 
 
+# Row centring
+
+def centring_channel(seed, beats):
+    rng = np.random.default_rng([seed, 7])
+    dgd = float(np.random.default_rng([seed, 8]).uniform(0, CENTRING_DGD_MAX))
+    return ch.generate(beats, LANES, seed, snr_db=SNR_DB, linewidth_t=LINEWIDTH_T,
+                       freq_offset=float(rng.uniform(-FREQ_MAX, FREQ_MAX)), dgd=dgd)
+
+
+def centring_one(job):
+    seed, float_mode = job
+    chan = centring_channel(seed, ACQUIRE_BEATS + TAIL_BEATS)
+    out_x, out_y, eq = run_model(chan, float_mode, dict(SETTINGS, CTRL=CTRL_CMA))
+    start = len(out_x) - LANES * TAIL_BEATS
+    result = mt.measure(out_x, out_y, chan["sym_x"], chan["sym_y"], start=start)
+    return {"seed": seed, "dgd": chan["params"]["dgd"], "skew": skew_of(result), "moves": moves_of(eq),
+            "degenerate": result["degenerate"], "final": result["final_db"],
+            "centroid": eq.trace[-1]["centroid"]}
+
+
+@pytest.mark.parametrize("model", list(MODELS))
+def test_row_centring(model):
+    found = results("centring")
+    runs = [found[(seed, MODELS[model])] for seed in CENTRING_SEEDS]
+    skewed = [r for r in runs if r["skew"]]
+    moves = [m for r in runs for m in r["moves"]]
+    late = [(r["seed"], m) for r in runs for m in late_moves(r["moves"])]
+    print(f"\n{model}: {CHANNELS} channels with DGD up to {CENTRING_DGD_MAX} symbol, X-Y delay over the last "
+          f"{TAIL_BEATS} beats of {ACQUIRE_BEATS + TAIL_BEATS}")
+    print(f"  skewed at the end {len(skewed)} (limit 0), degenerate {sum(r['degenerate'] for r in runs)}; "
+          f"row moves {len(moves)} on {sum(1 for r in runs if r['moves'])} channels, "
+          f"{len(late)} after beat {CONVERGED_BEATS} (limit 0)")
+    if moves:
+        ends = sorted(m["end"] for m in moves)
+        print(f"  moves made by windows ending at beats {ends[0]} to {ends[-1]}, median {int(np.median(ends))}")
+    for r in runs:
+        if r["skew"] or r["moves"]:
+            print(f"  seed {r['seed']} dgd {r['dgd']:.2f} X-Y delay {r['skew']:+d} centroids X {r['centroid'][0] / 256:+.2f} "
+                  f"Y {r['centroid'][1] / 256:+.2f} taps, moves {show_moves(r['moves'])}")
+    tracking = results("rotation")
+    late_tracking = []
+    print(f"  tracking at {POL_RATE / 1e3:.0f} krad/s and still, {DD_BEATS} beats: moves and X-Y delay at the end")
+    for seed in DD_SEEDS:
+        for mode in ("cma", "dd"):
+            for rate in (0.0, POL_RATE):
+                run = tracking[(seed, MODELS[model], mode, rate)]
+                late_tracking += late_moves(run["moves"])
+                delay = "unmeasured" if run["skew"] is None else f"{run['skew']:+d}"
+                print(f"    seed {seed} {mode} {rate / 1e3:.0f} krad/s: X-Y delay {delay}, "
+                      f"moves {show_moves(run['moves'])}")
+    print(f"  tracking moves after beat {CONVERGED_BEATS}: {len(late_tracking)} (limit 0)")
+    assert not skewed
+    assert not late
+    assert not late_tracking
+
+
 # Tracking of a turning polarization
 
 def rotation_one(job):
@@ -187,9 +294,11 @@ def rotation_one(job):
     out_x, out_y, eq = run_model(chan, float_mode, regs)
     if mode == "dd":
         result, _ = steady_dd(out_x, out_y, chan, eq)
-        return result["snr"] if result else float("nan")
-    start = len(out_x) - LANES * MEASURE_BEATS
-    return mt.measure(out_x, out_y, chan["sym_x"], chan["sym_y"], start=start)["snr"]
+    else:
+        start = len(out_x) - LANES * MEASURE_BEATS
+        result = mt.measure(out_x, out_y, chan["sym_x"], chan["sym_y"], start=start)
+    return {"snr": result["snr"] if result else float("nan"), "skew": skew_of(result) if result else None,
+            "moves": moves_of(eq)}
 
 
 @pytest.mark.parametrize("model", list(MODELS))
@@ -200,8 +309,8 @@ def test_rotation_penalty(model):
     worst = -np.inf
     for seed in DD_SEEDS:
         for mode in ("cma", "dd"):
-            still = snr[(seed, MODELS[model], mode, 0.0)]
-            moving = snr[(seed, MODELS[model], mode, POL_RATE)]
+            still = snr[(seed, MODELS[model], mode, 0.0)]["snr"]
+            moving = snr[(seed, MODELS[model], mode, POL_RATE)]["snr"]
             worst = max(worst, still - moving if np.isfinite(still - moving) else np.inf)
             print(f"  seed {seed} {mode}: still {still:.2f} dB, turning {moving:.2f} dB, penalty "
                   f"{still - moving:+.2f} dB")
@@ -273,6 +382,7 @@ def test_dd_frequency_offset(model):
 # All runs of the file
 
 acquire_one.beats = ACQUIRE_BEATS + TAIL_BEATS
+centring_one.beats = ACQUIRE_BEATS + TAIL_BEATS
 rotation_one.beats = DD_BEATS
 qam_one.beats = DD_BEATS
 dd_freq_one.beats = DD_BEATS
@@ -282,6 +392,7 @@ def plan():
     models = list(MODELS.values())
     return [
         ("acquisition", acquire_one, [(seed, f) for f in models for seed in range(CHANNELS)]),
+        ("centring", centring_one, [(seed, f) for f in models for seed in CENTRING_SEEDS]),
         ("rotation", rotation_one, [(seed, f, mode, rate) for f in models for seed in DD_SEEDS
                                     for mode in ("cma", "dd") for rate in (0.0, POL_RATE)]),
         ("qam", qam_one, [(seed, f, mode) for f in models for seed in DD_SEEDS for mode in ("cma", "dd")]),
