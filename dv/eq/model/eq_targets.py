@@ -216,6 +216,10 @@ def check(folder):
         table.add("rtl - float64 SNR dB", fmt(diff), f"|.| <= {within}", abs(diff) <= within)
     if targets.get("degenerate") is False or kind == "snr":
         table.add("rtl degenerate", rtl["degenerate"], "False", not rtl["degenerate"])
+    if "xy_delay" in targets:
+        # X output's delay against the sent symbols less the Y output's, from the assignment search
+        delay = rtl["assignment"]["x"][1] - rtl["assignment"]["y"][1]
+        table.add("rtl X-Y delay symbols", delay, f"= {targets['xy_delay']}", delay == targets["xy_delay"])
     if "xy_phase_deg_max" in targets:
         bound = targets["xy_phase_deg_max"]
         table.add("rtl X-Y phase deg", fmt(rtl["xy_deg"]), f"|.| <= {bound}", abs(rtl["xy_deg"]) <= bound)
