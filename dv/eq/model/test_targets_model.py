@@ -112,6 +112,21 @@ def skew_of(result):
     return result["assignment"]["x"][1] - result["assignment"]["y"][1]
 
 
+def centroid_gap(eq):
+    """Y row's centroid less the X row's at the last window that was not frozen, in taps."""
+    x, y = next(t["centroid"] for t in reversed(eq.trace) if t["centroid"] is not None)
+    return (y - x) / 256.0
+
+
+def show_gaps(runs):
+    aligned = [abs(r["gap"]) for r in runs if not r["skew"]]
+    skewed = [abs(r["gap"]) for r in runs if r["skew"]]
+    text = f"|Y - X| centroid at the end, aligned pairs at most {max(aligned, default=0):.2f} taps"
+    if skewed:
+        text += f", skewed pairs {min(skewed):.2f} to {max(skewed):.2f} taps"
+    return text
+
+
 def late_moves(moves):
     return [m for m in moves if m["end"] > CONVERGED_BEATS]
 
@@ -178,7 +193,7 @@ def acquire_one(job):
     return {"seed": seed, "settle": settle, "final": result["final_db"], "snr": result["snr"],
             "degenerate": result["degenerate"], "xy": result["xy_deg"], "acquired": acquired, "events": events,
             "dgd": chan["params"]["dgd"], "cd": chan["params"]["cd"], "skew": skew_of(result),
-            "moves": moves_of(eq)}
+            "moves": moves_of(eq), "gap": centroid_gap(eq)}
 
 
 def acquisition(model):
@@ -204,6 +219,7 @@ def test_cma_acquisition(model):
           f"{sum(r['dgd'] > CENTRING_DGD_MAX for r in skewed)} of them with DGD above {CENTRING_DGD_MAX} symbol; "
           f"row moves {len(moves)} on {sum(1 for r in results if r['moves'])} channels, "
           f"{len(late_moves(moves))} after beat {CONVERGED_BEATS}")
+    print(f"  {show_gaps(results)}")
     for r in skewed:
         print(f"  skewed: seed {r['seed']} X-Y delay {r['skew']:+d} dgd {r['dgd']:.2f} moves {show_moves(r['moves'])}")
     for r in results:
@@ -245,7 +261,7 @@ def centring_one(job):
     result = mt.measure(out_x, out_y, chan["sym_x"], chan["sym_y"], start=start)
     return {"seed": seed, "dgd": chan["params"]["dgd"], "skew": skew_of(result), "moves": moves_of(eq),
             "degenerate": result["degenerate"], "final": result["final_db"],
-            "centroid": eq.trace[-1]["centroid"]}
+            "centroid": eq.trace[-1]["centroid"], "gap": centroid_gap(eq)}
 
 
 @pytest.mark.parametrize("model", list(MODELS))
@@ -260,13 +276,15 @@ def test_row_centring(model):
     print(f"  skewed at the end {len(skewed)} (limit 0), degenerate {sum(r['degenerate'] for r in runs)}; "
           f"row moves {len(moves)} on {sum(1 for r in runs if r['moves'])} channels, "
           f"{len(late)} after beat {CONVERGED_BEATS} (limit 0)")
+    print(f"  {show_gaps(runs)}")
     if moves:
         ends = sorted(m["end"] for m in moves)
         print(f"  moves made by windows ending at beats {ends[0]} to {ends[-1]}, median {int(np.median(ends))}")
     for r in runs:
         if r["skew"] or r["moves"]:
-            print(f"  seed {r['seed']} dgd {r['dgd']:.2f} X-Y delay {r['skew']:+d} centroids X {r['centroid'][0] / 256:+.2f} "
-                  f"Y {r['centroid'][1] / 256:+.2f} taps, moves {show_moves(r['moves'])}")
+            x, y = (value / 256.0 for value in r["centroid"])
+            print(f"  seed {r['seed']} dgd {r['dgd']:.2f} X-Y delay {r['skew']:+d} centroids X {x:+.2f} Y {y:+.2f} "
+                  f"taps, moves {show_moves(r['moves'])}")
     tracking = results("rotation")
     late_tracking = []
     print(f"  tracking at {POL_RATE / 1e3:.0f} krad/s and still, {DD_BEATS} beats: moves and X-Y delay at the end")
