@@ -53,6 +53,22 @@ gap_stall_same_a, _b, _c      One stimulus under three gap and stall patterns gi
                                                                                                   gap_stall
 register_map                  Every register's reset value, readback, strobes and PSLVERR.        always
 pol_rotation_50krad           A polarization rotation of 50 krad/s at 16 GBd, CMA then DD.        always
+centring_y_late               A Y row loaded one symbol late by tap writes while frozen. Row      always
+                              centring moves it back in the first window, whose report beat
+                              shows SHIFT_COUNT 1, and nothing moves after that. The outputs end
+                              on the same symbol.
+centring_x_off_centre         An X row loaded two taps late moves both rows, and the window after always
+                              it moves the Y row back to the X row. After a freeze and a tap
+                              reset the same with the X row two taps early, so four moves in all,
+                              one of each kind, and the outputs end on the same symbol.
+centring_dgd_no_shift         0.3 symbol of DGD, half a sample of sampling phase offset and a     always
+                              50 krad/s rotation over 8,000 beats make no move at all
+                              (SHIFT_COUNT read at 4,000 and 8,000 beats), with the outputs on
+                              the same symbol.
+centring_lag2_degenerate      A Y row equal to the X row two symbols late, a lag that the         always
+                              degeneracy test does not look at, is moved to lag 0 in two windows.
+                              The next window is skipped and the one after it reinitializes the
+                              Y row.
 soak_mixed                    30,000 beats mixing backpressure, gaps, mode switches, freeze, tap  random
                               reads and writes, loss of signal, commands and six resets, under a
                               cycle watchdog.
@@ -69,8 +85,27 @@ Targets
 ``dv/eq/model/eq_targets.py`` measures the targets on the beats the RTL delivered (``received.txt``) in
 every case whose definition names targets, and ``make test`` runs it after the simulations. The SNR is
 measured after removing the carrier phase per block of symbols, a swap of the polarizations and a delay of a
-few symbols, which the equalizer leaves free. The model-only targets run in
-``dv/eq/model/test_targets_model.py`` on 100 random channels and on the tracking and DD cases.
+few symbols, which the equalizer leaves free. The X-Y delay is the difference of the delays found for the
+two outputs, and the ``centring_*`` cases require it to be zero. The model-only targets run in
+``dv/eq/model/test_targets_model.py``, every one on the float64 and on the bit-true model:
+
+======================== ==================================================================================
+Test                     What it measures
+======================== ==================================================================================
+test_cma_acquisition     CMA from the centre spike on 100 random channels (DGD up to 0.5 symbol): settling
+                         time, final SNR and degenerate end states, and the channels that end with the
+                         outputs a symbol or more apart, with their DGD and row moves
+test_xy_phase            X-Y output phase difference at the end of the same 100 runs
+test_row_centring        X-Y delay at the end of 100 further random channels with DGD up to 0.3 symbol,
+                         and the row moves made by windows that end after the acquisition bound of 3,840
+                         beats, on these channels and on the tracking runs
+test_rotation_penalty    SNR penalty of a 50 krad/s rotation against a still polarization, CMA and AUTO
+test_dd_above_cma_16qam  DD against CMA in 16QAM at equal step
+test_dd_frequency_offset DD at frequency offsets up to ±Rs/8 with linewidth × T of 1e-4
+======================== ==================================================================================
+
+Every run has CTRL.XY_ALIGN and CTRL.CENTRE set, as after reset. ``make test`` records test_row_centring
+on its own (``eq_model/test_row_centring``) and the rest of the model's tests together.
 
 Unit testbenches
 ----------------

@@ -206,7 +206,8 @@ Every figure below was measured on the RTL of this version by the make target na
 | Latency | fixed, at most 12 cycles | 7 cycles for every beat (`centre_spike_back_to_back`, `gap_stall_same_a`) | `make test` |
 | Centre spike, noise-free | output equals the input delayed by two symbols | bit-exact in every lane, back to back and with gaps and backpressure | `make test` (`centre_spike_*`) |
 | Accuracy, QPSK and 16QAM | converged output SNR of the RTL within 0.3 dB of the float64 model | RTL minus float64 from -0.02 to -0.16 dB over the ten cases with an SNR target (QPSK -0.02 to -0.06 dB, 16QAM -0.12 to -0.16 dB) | `make test` (`eq_targets.py`) |
-| CMA acquisition, model, 100 random channels | within 3,840 beats on at least 99 of 100, no degenerate end state | 100 of 100 in both the float64 and the bit-true model, median 885 and at most 3,371 beats (bit-true), no degenerate end state; `cma_acquire_qpsk` and `cma_acquire_16qam` converge in the RTL | `make test` (`test_targets_model`) |
+| CMA acquisition, model, 100 random channels | within 3,840 beats on at least 99 of 100, no degenerate end state | 100 of 100 in both the float64 and the bit-true model with row centring on, median 885 and at most 3,371 beats (bit-true), no degenerate end state; no row move, and 22 channels end with the outputs a symbol apart, 16 of them with DGD above 0.3 symbol (both models); `cma_acquire_qpsk` and `cma_acquire_16qam` converge in the RTL | `make test` (`test_cma_acquisition`) |
+| X-Y delay, model, 100 random channels with DGD up to 0.3 symbol and the tracking runs | outputs on the same symbol on all, no row move after convergence | missed: 13 channels end a symbol apart in the bit-true model and 15 in the float64 model (known issue). No move in the bit-true model; in the float64 model one channel moves its Y row back and forth four times after beat 3,840. No move in the 50 krad/s and still tracking runs | `make test` (`test_row_centring`) |
 | Polarization rotation of 50 krad/s at 16 GBd | at most 0.5 dB penalty, CMA and DD | at most 0.08 dB in the model (three channels, CMA and DD); 0.03 dB (CMA) and 0.02 dB (DD) in the RTL | `make test` (`pol_rotation_50krad`, `test_targets_model`) |
 | DD against CMA, 16QAM, equal step | DD's steady-state SNR above CMA's | +0.76 to +0.94 dB in the bit-true model (three channels); +4.07 dB in the RTL case, whose CMA stretch is shorter | `make test` (`register_switch_cma_dd_16qam`, `test_targets_model`) |
 | DD across frequency offset and linewidth | works at ±Rs/8 and linewidth × T up to 1e-4 | DD converges and ends above its CMA start at offsets of -Rs/8, -Rs/16, 0, +Rs/16 and +Rs/8 with linewidth × T 1e-4 (model) | `make test` (`test_targets_model`) |
@@ -243,12 +244,15 @@ cover the engine only.
   sum into two half-trees, which took the FIR alone from -350 to -276 ps, but in the whole design
   synthesis spent the time on smaller adders and the figure stayed at -371 ps. The CORDIC is the engine's
   leaf module, reused unchanged.
-- CMA can settle with the X and Y outputs one or more symbols apart (22 of the 100 random channels of the
-  acquisition test in the model). The specification sets no rule for the X-Y delay, and the carrier recovery
-  engine's pilots assume aligned polarizations.
-- Degeneracy is tested at lags of -1, 0 and +1 symbols only, as specified. A Y row equal to the X row
-  shifted by two symbols still fits the taps and would not be caught. None of the 100 random channels ended
-  in such a state.
+- Row centring misses its target in the model. With the reset limits of one tap (`CENTRE` = 0x0404), 13 of
+  100 random channels with DGD up to 0.3 symbol end with the X and Y outputs a symbol apart in the bit-true
+  model, 15 in the float64 model, and so do 22 of the acquisition test's 100 channels (16 of them with DGD
+  above 0.3 symbol). The skewed pairs end with their tap-energy centroids only 0.3 to 1.0 tap apart instead
+  of about two taps (aligned pairs at most 0.23 tap), because the part of the centre spike outside the
+  signal band gets no gradient and stays at the centre tap of both rows (the target settings have no
+  leakage). A move carries that part along, so it does not bring the centroids together either, and in the
+  float64 model one channel moves its Y row back and forth after convergence. `test_row_centring` is listed
+  as a known failure.
 - The correlator's unit testbench does not reach the exact equality of the degeneracy compare
   (256 |c|^2 = RHO P_X P_Y), so a change from > to >= there is not caught.
 - `make ci` takes 51 minutes for both blocks, over the 45 minutes it aims at. The bounded cover run of the
