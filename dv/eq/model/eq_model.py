@@ -684,13 +684,15 @@ class Equalizer:
         return rows
 
     def _centroid(self, rows):
-        """CENTROID's fields, 256 M / E rounded towards zero, 0 for a row without energy."""
+        """CENTROID's fields, 256 M / E rounded towards zero, 0 for a row without energy. The float form also
+        gives 0 once its taps have diverged."""
         fields = []
         for energy, moment in rows:
             if energy == 0:
                 fields.append(0)
             elif self.float_mode:
-                fields.append(math.trunc(256.0 * moment / energy))
+                value = 256.0 * moment / energy
+                fields.append(math.trunc(value) if math.isfinite(value) else 0)
             else:
                 value = abs(256 * moment) // energy
                 fields.append(value if moment >= 0 else -value)

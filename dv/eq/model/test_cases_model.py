@@ -677,3 +677,11 @@ def test_centre_settings_take_effect_at_the_next_window():
     assert eq.trace[1]["move"] is None
     run_beats(eq, rng, 64, 40)
     assert eq.trace[2]["move"] == ("y", 1)
+
+
+def test_float_centroid_of_diverged_taps_is_zero():
+    eq = em.Equalizer(12, float_mode=True)
+    eq.H[0, CENTRE] = complex(np.inf, 0)
+    eq.H[2, CENTRE + 1] = complex(np.nan, 1)
+    with np.errstate(over="ignore", invalid="ignore"):
+        assert eq._centroid(eq.row_energy()) == (0, 0)
