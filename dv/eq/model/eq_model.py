@@ -65,7 +65,7 @@ SETTINGS = {
     ADDR_LOS: (0xF_FFFF, 16),
     ADDR_FLOOR: (0xF_FFFF, 64),
     ADDR_RHO: (0xFF, 128),
-    ADDR_CENTRE: (0x3F3F, (4 << 8) | 4),
+    ADDR_CENTRE: (0x3F3F, (4 << 8) | 6),
 }
 TAP_INDEX_MASK = 0x7F
 READ_ONLY = (ADDR_ID, ADDR_STATUS, ADDR_BEAT_COUNT, ADDR_ERROR_POWER, ADDR_DEGEN_COUNT, ADDR_LOS_COUNT,
@@ -700,7 +700,8 @@ class Equalizer:
 
     def _centre_move(self, win, rows):
         (ex, mx), (ey, my) = rows
-        tc, td = win.centre_tc, win.centre_td
+        # Limits below one tap act as one tap
+        tc, td = max(win.centre_tc, 4), max(win.centre_td, 4)
         if self.float_mode:
             if ex == 0:
                 return None

@@ -196,7 +196,7 @@ def test_register_reset_values():
     want = {em.ADDR_ID: 0x4551_5510, em.ADDR_CTRL: 0x30, em.ADDR_COMMAND: 0, em.ADDR_R2: (2970 << 16) | 4050,
             em.ADDR_DD_LEVEL: (15 << 8) | 45, em.ADDR_STEP: 0x0200_0303, em.ADDR_WINDOW: 0x1000,
             em.ADDR_TRACK: 0x1004, em.ADDR_TRACK_THRESHOLD: 64, em.ADDR_RING: (3100 << 16) | 1100,
-            em.ADDR_LOS: 16, em.ADDR_FLOOR: 64, em.ADDR_RHO: 128, em.ADDR_CENTRE: 0x0404, em.ADDR_TAP_INDEX: 0,
+            em.ADDR_LOS: 16, em.ADDR_FLOOR: 64, em.ADDR_RHO: 128, em.ADDR_CENTRE: 0x0406, em.ADDR_TAP_INDEX: 0,
             em.ADDR_TAP_RE: 0, em.ADDR_TAP_IM: 0, em.ADDR_STATUS: 0, em.ADDR_BEAT_COUNT: 0,
             em.ADDR_ERROR_POWER: 0, em.ADDR_DEGEN_COUNT: 0, em.ADDR_LOS_COUNT: 0, em.ADDR_RELOAD_COUNT: 0,
             em.ADDR_OMEGA: 0, em.ADDR_WINDOW_COUNT: 0, em.ADDR_SHIFT_COUNT: 0, em.ADDR_CENTROID: 0}
@@ -525,10 +525,10 @@ def test_centring_thresholds_at_equality(float_mode):
     centred_x = {(XX, CENTRE): q_tap(8)}
     cases = [
         ({**x_row, (YY, CENTRE): q_tap(8)}, 0x0404, None),
-        ({**x_row, (YY, CENTRE): q_tap(8)}, 0x0403, ("xy", 1)),
+        ({**x_row, (YY, CENTRE): q_tap(8)}, 0x0403, None),
         ({**x_row, (YY, CENTRE): q_tap(8), (XY, CENTRE + 2): q_tap(8 + 1j)}, 0x0404, ("xy", 1)),
         ({**centred_x, **y_row}, 0x0404, None),
-        ({**centred_x, **y_row}, 0x0304, ("y", 1)),
+        ({**centred_x, **y_row}, 0x0304, None),
         ({**centred_x, **y_row}, 0x0400, None),
     ]
     for taps, centre, move in cases:
