@@ -341,8 +341,23 @@ Row centring
 
 Every window that is not frozen measures both rows on the FIR taps T as they stand after its last beat is
 accepted. The taps cannot change between that acceptance and the window's report beat, because the window
-is then pending, so these are the taps that its update starts from. With q = T >>> 4 for each part (8 bits),
-row X made of filters XX and XY and row Y of filters YX and YY, and c = (N - 1) / 2:
+is then pending, so these are the taps that its update starts from.
+
+The taps are smoothed before their energy is taken. About 40 percent of the band of the fractionally spaced
+filters lies outside the signal (above 0.6 of the symbol rate at a roll-off of 0.2, against half the sample
+rate at 1.0), and the adaptation gets no gradient there. Without leakage the out-of-band part of the centre
+spike therefore stays at the centre tap of both rows, holds about a third of each row's energy, and pulls
+both centroids towards the centre, so that rows a symbol apart showed centroids less than a tap apart in the
+model. The binomial kernel 1 4 6 4 1 has a fourfold zero at half the sample rate and keeps about 1.4 percent
+of the power at the band edge, so the measure follows the in-band response. For each part, with T taken as
+zero outside 0 .. N-1:
+
+::
+
+   g(k) = T(k - 2) + 4 T(k - 1) + 6 T(k) + 4 T(k + 1) + T(k + 2)
+   q(k) = g(k) >>> 8                                                         (8 bits)
+
+With row X made of filters XX and XY and row Y of filters YX and YY, and c = (N - 1) / 2:
 
 ::
 
@@ -364,7 +379,7 @@ loss of signal, nor a reload, nor a reinitialization):
 A larger k is an older sample, so a positive M means the row's output is late, and the move to H(k + 2)
 makes it one symbol earlier. Every test is strict, so equality moves nothing. A row whose E is 0 never causes
 a move, because its test compares 0 with 0, but it moves with the X row under rule 1 (its taps may still be
-nonzero below the 16 of q's resolution). For N up to 15, which the configuration check enforces, D_c fits
+nonzero below the resolution of q). For N up to 15, which the configuration check enforces, D_c fits
 42 signed bits and L_d E_X E_Y 46 bits.
 
 The move applies to the result of step 3, after the Y row was rebuilt or turned, and lands with the update
@@ -374,8 +389,8 @@ replaced the update. The report of every window that is not frozen also carries 
 ``CENTROID``, X_c = trunc(256 M_X / E_X) and Y_c = trunc(256 M_Y / E_Y), each rounded towards zero and 0 when
 its E is 0, in 2^-8 tap from the centre tap.
 
-The float64 model applies the same rule to its unrounded taps, with the centroids taken exactly and the
-limits L_c / 4 and L_d / 4 in taps.
+The float64 model applies the same rule to its unrounded taps smoothed by the same kernel and divided by 16,
+with the centroids taken exactly and the limits L_c / 4 and L_d / 4 in taps.
 
 CMA restores the gain that a small turn changes, and the turn moves only the Y row, so the X output keeps
 its phase and Y follows it in every mode. Leakage keeps the taps of the out-of-band half of the fractionally

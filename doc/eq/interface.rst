@@ -164,7 +164,9 @@ Row centring
 CMA can settle a row one or more symbols early or late, and the carrier recovery engine downstream needs the
 X and Y outputs on the same symbol. Each window that is not frozen therefore measures the tap-energy centroid
 of the X row (filters XX and XY) and of the Y row (filters YX and YY) on the taps as they stand after the
-window's last beat is accepted, which are the taps that its update starts from. When ``CTRL.CENTRE`` is set
+window's last beat is accepted, which are the taps that its update starts from. The taps are smoothed by a
+short binomial filter first, so that the part of the taps outside the signal band, which adaptation does not
+move, does not pull the centroids towards the centre tap. When ``CTRL.CENTRE`` is set
 and the window's update steps the taps (it is not a loss of signal, a reload or a reinitialization), the
 update also moves whole rows by two taps, which is one symbol:
 
