@@ -20,6 +20,9 @@ TAPS = 11
 K_UPDATE = 56
 LATENCY = 7
 CENTRE_DELAY = 2
+# Row centring's smoothing kernel and the shift that brings its taps back to 8 bits
+SMOOTHING = (1, 4, 6, 4, 1)
+SMOOTHING_SHIFT = 8
 
 # Register map
 ADDR_ID = 0x000
@@ -666,11 +669,19 @@ class Equalizer:
     # Row centring
 
     def row_energy(self):
-        """(E, M) of the X and Y rows on the taps in use: integers on q = T >>> 4 in the bit-true form, floats
-        on the unrounded taps in the float form. M is the energy moment about the centre tap."""
-        t = self.taps_in_use()
-        if not self.float_mode:
-            t = np.floor(t.real / 16.0) + 1j * np.floor(t.imag / 16.0)
+        """(E, M) of the X and Y rows on the smoothed taps in use: integers on q = g >>> 8 in the bit-true form,
+        floats on the smoothed unrounded taps over 16 in the float form. M is the energy moment about the centre
+        tap."""
+        taps = self.taps_in_use()
+        n = self.taps
+        # Binomial smoothing 1 4 6 4 1, zero outside the span
+        padded = np.zeros((4, n + 4), dtype=complex)
+        padded[:, 2:2 + n] = taps
+        t = sum(weight * padded[:, index:index + n] for index, weight in enumerate(SMOOTHING))
+        if self.float_mode:
+            t = t / float(1 << SMOOTHING_SHIFT)
+        else:
+            t = np.floor(t.real / float(1 << SMOOTHING_SHIFT)) + 1j * np.floor(t.imag / float(1 << SMOOTHING_SHIFT))
         energy = t.real ** 2 + t.imag ** 2
         lever = np.arange(self.taps) - (self.taps - 1) // 2
         rows = []
