@@ -355,9 +355,11 @@ zero outside 0 .. N-1:
 ::
 
    g(k) = T(k - 2) + 4 T(k - 1) + 6 T(k) + 4 T(k + 1) + T(k + 2)
-   q(k) = g(k) >>> 8                                                         (8 bits)
+   q(k) = trunc(g(k) / 256)                                                  (8 bits)
 
-With row X made of filters XX and XY and row Y of filters YX and YY, and c = (N - 1) / 2:
+The division rounds towards zero, so that q(-g) = -q(g) and the measure does not depend on the phase of a
+row, which CMA leaves free and the X-Y turn changes every window. With row X made of filters XX and XY and
+row Y of filters YX and YY, and c = (N - 1) / 2:
 
 ::
 
@@ -391,6 +393,13 @@ its E is 0, in 2^-8 tap from the centre tap.
 
 The float64 model applies the same rule to its unrounded taps smoothed by the same kernel and divided by 16,
 with the centroids taken exactly and the limits L_c / 4 and L_d / 4 in taps.
+
+The smoothing and the rounding move the figures of the interface's margin argument a little. A move changes
+a row's centroid by about two taps but not exactly, because the dropped taps no longer cancel their
+neighbours inside the kernel, and a spike at the first or last two positions reads up to a third of a tap
+inwards. ``test_row_centring`` therefore reports the largest centroid distance of aligned pairs, the
+smallest of skewed pairs, and the change of the centroid at each move, as the bit-true model measures
+them.
 
 CMA restores the gain that a small turn changes, and the turn moves only the Y row, so the X output keeps
 its phase and Y follows it in every mode. Leakage keeps the taps of the out-of-band half of the fractionally
