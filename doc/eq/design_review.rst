@@ -237,9 +237,65 @@ changed the design documents as the table says.
      - N is limited to 15 by the configuration check, and the widths are stated for that limit.
      - Elaboration of both builds.
 
-The reviewer also checked and found sound: the widths at N = 11, the sign conventions, ties and zero energy,
-limits of 63, rows at the edge of the span, the mirror of a reinitialization followed by a move, the Y test's
-margin, the claim that the taps cannot change between a window's last beat and its report beat, the latency
-budget of 54 advancing cycles, the order of step, turn, move and tap reset, and the counters. The reviewer
-left open whether tap energy drifting in the out-of-band half of the filters without leakage can reach the
-0.4 tap margin over a long converged run, which ``centring_dgd_no_shift`` and ``test_row_centring`` measure.
+The reviewer also checked and found sound, for the measure on the raw taps that the design then had: the
+widths at N = 11, the sign conventions, ties and zero energy, limits of 63, rows at the edge of the span, the
+mirror of a reinitialization followed by a move, the Y test's margin, the claim that the taps cannot change
+between a window's last beat and its report beat, the latency budget of 54 advancing cycles, the order of
+step, turn, move and tap reset, and the counters. The reviewer left open whether tap energy in the
+out-of-band part of the filters can reach the margin, which R21 below answers.
+
+The model's first run of ``test_row_centring`` then showed the measure on the raw taps failing, and the
+measure was changed to the smoothed taps. A second reviewer with the same documents reviewed that change
+before its RTL and found R22 to R25.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R21
+     - On the raw taps, 13 of 100 channels with a group delay up to 0.3 symbol ended a symbol apart in the
+       bit-true model, with the centroids of skewed pairs only 0.3 to 1.0 tap apart. The out-of-band part of
+       the centre spike gets no gradient, stays at the centre tap of both rows and pulls both centroids
+       towards the centre. The plan defines the centroid on the raw taps, so this departs from its formula.
+     - high
+     - The taps are smoothed by the binomial kernel 1 4 6 4 1, which has a fourfold zero at half the sample
+       rate, before their energy is taken.
+     - ``test_row_centring`` and ``test_cma_acquisition`` (model), the ``centring_*`` cases.
+   * - R22
+     - The design's stage table of the centroid unit still described the raw measure read one position a
+       cycle.
+     - medium
+     - The unit reads five positions a cycle and forms the smoothed taps in a stage of their own, and the
+       table follows it.
+     - The tap bank's unit testbench, spikes at every position and full-scale rows.
+   * - R23
+     - A floor after the smoothing makes q(-g) differ from -q(g), so the measure depends on the row's phase,
+       which CMA leaves free. A row a symbol late read 8.36 taps and its negation 8.43, and over all phases
+       the reading moved by 0.2 tap at half the nominal gain.
+     - medium
+     - The division by 256 rounds towards zero.
+     - The tap bank's unit testbench, a row and its negation.
+   * - R24
+     - The margin argument assumed the ideal measure. A move changes a smoothed centroid by 1.66 to 2.36
+       taps rather than exactly two, and aligned pairs read up to 0.63 tap apart at 0.3 symbol of group
+       delay.
+     - low
+     - ``test_row_centring`` reports the largest aligned distance, the smallest skewed one and the change of
+       the centroid at each move, as the bit-true model measures them.
+     - ``test_row_centring``, ``centring_dgd_no_shift``.
+   * - R25
+     - The review record listed the raw measure's checks as if they held for the new one.
+     - low
+     - This section says which measure each check was made on.
+     - This document.
+
+The second reviewer also checked and found sound: q stays within 8 bits for every tap, the widths of E, M
+and D_c are unchanged, a spike at positions 2 to 8 reads its own position and at 1 and 9 within 0.03 tap, a
+row without smoothed energy never causes a move, the Y test's margin at the nominal gain, the X test's
+hysteresis after a move, and the figures given for the kernel (40 percent of the band outside the signal at
+a roll-off of 0.2, 1.4 percent of the power kept at the band edge).

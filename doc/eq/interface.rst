@@ -183,8 +183,9 @@ update. A move is not a restart event of AUTO. ``CENTROID`` shows both centroids
 that was not frozen. The design document (section "Row centring") gives the measurement bit for bit.
 
 The rule is specified for a differential group delay of up to 0.3 symbol, which is 0.6 tap. Correctly aligned
-rows have centroids up to the group delay apart, and rows a symbol apart come no closer than two taps less the
-group delay, so ``CENTRE.TD`` of one tap leaves 0.4 tap of margin each way. The X row's centroid can sit
+rows have centroids about the group delay apart, and rows a symbol apart come no closer than about two taps
+less the group delay, so ``CENTRE.TD`` of one tap leaves about 0.4 tap of margin each way (the model's
+figures are in the design document, section "Row centring"). The X row's centroid can sit
 anywhere within a symbol of the centre, because it follows the channel's delay. Near half a symbol it sits
 near one tap off centre, and a rotation sweeps it by up to the group delay. ``CENTRE.TC`` is therefore 1.5
 taps after reset. A move then lands at least half a tap inside the limit on the other side, so a sweep of
