@@ -20,9 +20,10 @@ TAPS = 11
 K_UPDATE = 56
 LATENCY = 7
 CENTRE_DELAY = 2
-# Row centring's smoothing kernel and the shift that brings its taps back to 8 bits
+# Row centring's smoothing kernel, with the shift of the bit-true form and the gain of the float form
 SMOOTHING = (1, 4, 6, 4, 1)
 SMOOTHING_SHIFT = 8
+SMOOTHING_GAIN = 16.0
 
 # Register map
 ADDR_ID = 0x000
@@ -679,7 +680,7 @@ class Equalizer:
         padded[:, 2:2 + n] = taps
         t = sum(weight * padded[:, index:index + n] for index, weight in enumerate(SMOOTHING))
         if self.float_mode:
-            t = t / float(1 << SMOOTHING_SHIFT)
+            t = t / SMOOTHING_GAIN
         else:
             t = np.floor(t.real / float(1 << SMOOTHING_SHIFT)) + 1j * np.floor(t.imag / float(1 << SMOOTHING_SHIFT))
         energy = t.real ** 2 + t.imag ** 2

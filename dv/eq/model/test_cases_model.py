@@ -416,8 +416,14 @@ XX, XY, YX, YY = range(4)
 
 
 def q_tap(q):
-    """Accumulator whose 12-bit tap is 16 q, so that q = T >>> 4 exactly."""
+    """Accumulator whose 12-bit tap is 16 q. Away from the edges its smoothed q is q (1 4 6 4 1) / 16, which is
+    exact for q a multiple of 16."""
     return complex(q) * (1 << 16)
+
+
+def tap(value):
+    """Accumulator whose 12-bit tap is exactly value."""
+    return complex(value) * (1 << 12)
 
 
 def loaded(taps, ctrl=CTRL_CENTRE, float_mode=False, **regs):
@@ -496,11 +502,11 @@ def test_centring_leaves_rows_without_energy():
     # DD, so that a dead output is not reloaded
     ctrl = CTRL_CENTRE | em.MODE_DD
     cases = [
-        ({(YY, CENTRE + 4): q_tap(64)}, (0, 1024)),  # X row empty
-        ({(XX, CENTRE + 4): q_tap(64)}, None),  # Y row empty, the X row still moves
+        ({(YY, CENTRE + 3): q_tap(64)}, (0, 768)),  # X row empty
+        ({(XX, CENTRE + 3): q_tap(64)}, None),  # Y row empty, the X row still moves
         ({}, (0, 0)),  # both empty
-        # a tap of 15 is zero after >>> 4, so the Y row has no energy although the taps are not zero
-        ({(XX, CENTRE): q_tap(64), (YY, CENTRE + 4): complex(15 << 12, 15 << 12)}, (0, 0)),
+        # g of a lone tap of 42 peaks at 252, so q is 0 and the Y row has no energy although its taps are not zero
+        ({(XX, CENTRE): q_tap(64), (YY, CENTRE + 3): tap(42 + 42j)}, (0, 0)),
     ]
     for taps, centroid in cases:
         eq = loaded(taps, ctrl)
@@ -518,18 +524,29 @@ def test_centring_leaves_rows_without_energy():
 @pytest.mark.parametrize("float_mode", [False, True])
 def test_centring_thresholds_at_equality(float_mode):
     rng = np.random.default_rng(33)
-    # X row: energy 64 at the centre (XX) and 64 two taps later (XY, imaginary), so 4 M = 4 E exactly
-    x_row = {(XX, CENTRE): q_tap(8), (XY, CENTRE + 2): q_tap(8j)}
-    # Y row: energy 64 at the centre (YX) and 64 two taps later (YY), one tap from an X row at the centre
-    y_row = {(YX, CENTRE): q_tap(8), (YY, CENTRE + 2): q_tap(-8)}
-    centred_x = {(XX, CENTRE): q_tap(8)}
+    # Taps of 256 give q = 1 4 6 4 1 and energies 1 16 36 16 1, 70 in all, centred on the tap.
+    # X row: a spike at the centre (XX) and one two taps later (XY), so E = 140 and M = 140, 4 M = 4 E exactly
+    x_row = {(XX, CENTRE): tap(256), (XY, CENTRE + 2): tap(256j)}
+    # g peaks at 258 for an imaginary part of 43, one more unit of energy two taps late: M = 142 and E = 141
+    x_beyond = {(XX, CENTRE): tap(256), (XY, CENTRE + 2): tap(256 + 43j)}
+    # X row a tap and a half late, one quarter tap beyond a limit of 5, with the Y row half a tap from it
+    x_late = {(XX, CENTRE + 1): tap(256), (XY, CENTRE + 2): tap(256j), (YY, CENTRE + 1): tap(256)}
+    y_centred = {(YY, CENTRE): tap(256)}
+    # Y row: the same shapes, exactly one tap and just over one tap after an X row at the centre
+    x_centred = {(XX, CENTRE): tap(256)}
+    y_row = {(YX, CENTRE): tap(256), (YY, CENTRE + 2): tap(-256)}
+    y_beyond = {(YX, CENTRE): tap(256), (YY, CENTRE + 2): tap(-256 + 43j)}
     cases = [
-        ({**x_row, (YY, CENTRE): q_tap(8)}, 0x0404, None),
-        ({**x_row, (YY, CENTRE): q_tap(8)}, 0x0403, None),
-        ({**x_row, (YY, CENTRE): q_tap(8), (XY, CENTRE + 2): q_tap(8 + 1j)}, 0x0404, ("xy", 1)),
-        ({**centred_x, **y_row}, 0x0404, None),
-        ({**centred_x, **y_row}, 0x0304, None),
-        ({**centred_x, **y_row}, 0x0400, None),
+        ({**x_row, **y_centred}, 0x0404, None),
+        ({**x_row, **y_centred}, 0x0403, None),
+        ({**x_row, **y_centred}, 0x0400, None),
+        ({**x_beyond, **y_centred}, 0x0404, ("xy", 1)),
+        (x_late, 0x0406, None),
+        (x_late, 0x0405, ("xy", 1)),
+        ({**x_centred, **y_row}, 0x0404, None),
+        ({**x_centred, **y_row}, 0x0304, None),
+        ({**x_centred, **y_row}, 0x0004, None),
+        ({**x_centred, **y_beyond}, 0x0404, ("y", 1)),
     ]
     for taps, centre, move in cases:
         eq = loaded(taps, CENTRE=centre, float_mode=float_mode)
@@ -647,8 +664,10 @@ def test_degeneracy_skipped_in_the_window_after_a_move():
 
 def test_centroid_rounds_towards_zero():
     rng = np.random.default_rng(40)
-    # X row: 64 at the centre and 16 a tap early, 256 (-16 / 80) = -51.2; Y row the mirror image
-    taps = {(XX, CENTRE): q_tap(8), (XY, CENTRE - 1): q_tap(4j), (YY, CENTRE): q_tap(-8j), (YX, CENTRE + 1): q_tap(4)}
+    # X row: a spike at the centre with four times the energy of one a tap early, so E = 280 + 70 and M = -70,
+    # 256 (-70 / 350) = -51.2. The Y row is the mirror image.
+    taps = {(XX, CENTRE): tap(512), (XY, CENTRE - 1): tap(256j),
+            (YY, CENTRE): tap(-512j), (YX, CENTRE + 1): tap(256)}
     for float_mode in (False, True):
         eq = loaded(taps, float_mode=float_mode)
         to_report(eq, rng)
@@ -659,9 +678,38 @@ def test_centroid_rounds_towards_zero():
 
 
 def test_centring_q_floors_negative_taps():
-    """T >>> 4 floors, so a tap of -1 counts as q = -1 (energy 1) and a tap of +15 as 0."""
-    eq = loaded({(XX, CENTRE): q_tap(0), (XX, CENTRE + 1): complex(-1 << 12, 15 << 12)}, em.MODE_DD)
-    assert eq.row_energy() == [(1, 1), (0, 0)]
+    """g >>> 8 floors. A tap of -1 gives g = -1 -4 -6 -4 -1 and q = -1 on all five taps, while a tap of 42
+    (g up to 252) gives q = 0."""
+    eq = loaded({(XX, CENTRE + 1): tap(-1 + 42j)}, em.MODE_DD)
+    # energy 1 at k - c = -1 .. 3
+    assert eq.row_energy() == [(5, 5), (0, 0)]
+
+    # -43: g = -43 -172 -258 -172 -43 and q = -1 -1 -2 -1 -1. 43j: g peaks at 258, q = 1 at the tap alone.
+    eq = loaded({(YY, CENTRE - 1): tap(-43 + 43j)}, em.MODE_DD)
+    assert eq.row_energy() == [(0, 0), (9, -9)]
+
+
+@pytest.mark.parametrize("float_mode", [False, True])
+def test_centroid_of_a_spike_at_every_tap(float_mode):
+    """A spike at tap p keeps its centroid at p where the whole kernel fits. Nearer an edge the kernel loses
+    its outer weights, so the centroid is pulled inwards, by 18 / 53 tap at the outer tap and 2 / 69 tap at
+    the next one."""
+    rng = np.random.default_rng(42)
+    weights = (1, 4, 6, 4, 1)
+    edges = {0: -1193, 1: -1016, N - 2: 1016, N - 1: 1193}
+    for position in range(N):
+        energy = moment = 0
+        for offset, weight in zip(range(-2, 3), weights):
+            if 0 <= position + offset < N:
+                energy += weight ** 2
+                moment += (position + offset - CENTRE) * weight ** 2
+        want = (256 * abs(moment) // energy) * (1 if moment >= 0 else -1)
+        assert want == edges.get(position, 256 * (position - CENTRE))
+
+        eq = loaded({(XX, position): tap(256), (YX, position): tap(-256j)}, em.MODE_DD, float_mode=float_mode)
+        to_report(eq, rng)
+        run_beats(eq, rng, 1, 40)
+        assert eq.read(em.ADDR_CENTROID) == (((want & 0xFFFF) << 16) | (want & 0xFFFF), 0), position
 
 
 def test_centre_settings_take_effect_at_the_next_window():
