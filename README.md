@@ -206,8 +206,8 @@ Every figure below was measured on the RTL of this version by the make target na
 | Latency | fixed, at most 12 cycles | 7 cycles for every beat (`centre_spike_back_to_back`, `gap_stall_same_a`) | `make test` |
 | Centre spike, noise-free | output equals the input delayed by two symbols | bit-exact in every lane, back to back and with gaps and backpressure | `make test` (`centre_spike_*`) |
 | Accuracy, QPSK and 16QAM | converged output SNR of the RTL within 0.3 dB of the float64 model | RTL minus float64 from -0.02 to -0.16 dB over the ten cases with an SNR target (QPSK -0.02 to -0.06 dB, 16QAM -0.12 to -0.16 dB) | `make test` (`eq_targets.py`) |
-| CMA acquisition, model, 100 random channels | within 3,840 beats on at least 99 of 100, no degenerate end state | 100 of 100 in both the float64 and the bit-true model with row centring on, median 885 and at most 3,371 beats (bit-true), no degenerate end state; no row move, and 22 channels end with the outputs a symbol apart, 16 of them with DGD above 0.3 symbol (both models); `cma_acquire_qpsk` and `cma_acquire_16qam` converge in the RTL | `make test` (`test_cma_acquisition`) |
-| X-Y delay, model, 100 random channels with DGD up to 0.3 symbol and the tracking runs | outputs on the same symbol on all, no row move after convergence | missed: 13 channels end a symbol apart in the bit-true model and 15 in the float64 model (known issue). No move in the bit-true model; in the float64 model one channel moves its Y row back and forth four times after beat 3,840. No move in the 50 krad/s and still tracking runs | `make test` (`test_row_centring`) |
+| CMA acquisition, model, 100 random channels | within 3,840 beats on at least 99 of 100, no degenerate end state | 100 of 100 in both the float64 and the bit-true model with row centring on, median 917 and at most 3,392 beats (bit-true), no degenerate end state. No channel ends with the outputs a symbol apart. Rows moved 23 times on 22 channels in the bit-true model and 25 times on 22 channels in the float64 model, all before beat 3,840, and the outputs of every channel end with centroids at most 0.91 tap apart (DGD up to 0.5 symbol). `cma_acquire_qpsk` and `cma_acquire_16qam` converge in the RTL | `make test` (`test_cma_acquisition`) |
+| X-Y delay, model, 100 random channels with DGD up to 0.3 symbol and the tracking runs | outputs on the same symbol on all, no row move after convergence | met. No channel ends with the outputs a symbol apart in either model. Rows moved 13 times on 13 channels in the bit-true model and 17 times on 16 channels in the float64 model, all in windows that end by beat 2,496, and the centroids end at most 0.63 tap apart (0.61 in float64). The twelve tracking runs of each model (three channels, CMA and DD, 50 krad/s and still) end on the same symbol without a move | `make test` (`test_row_centring`) |
 | Polarization rotation of 50 krad/s at 16 GBd | at most 0.5 dB penalty, CMA and DD | at most 0.08 dB in the model (three channels, CMA and DD); 0.03 dB (CMA) and 0.02 dB (DD) in the RTL | `make test` (`pol_rotation_50krad`, `test_targets_model`) |
 | DD against CMA, 16QAM, equal step | DD's steady-state SNR above CMA's | +0.76 to +0.94 dB in the bit-true model (three channels); +4.07 dB in the RTL case, whose CMA stretch is shorter | `make test` (`register_switch_cma_dd_16qam`, `test_targets_model`) |
 | DD across frequency offset and linewidth | works at ±Rs/8 and linewidth × T up to 1e-4 | DD converges and ends above its CMA start at offsets of -Rs/8, -Rs/16, 0, +Rs/16 and +Rs/8 with linewidth × T 1e-4 (model) | `make test` (`test_targets_model`) |
@@ -244,15 +244,6 @@ cover the engine only.
   sum into two half-trees, which took the FIR alone from -350 to -276 ps, but in the whole design
   synthesis spent the time on smaller adders and the figure stayed at -371 ps. The CORDIC is the engine's
   leaf module, reused unchanged.
-- Row centring misses its target in the model. With the reset limits of one tap (`CENTRE` = 0x0404), 13 of
-  100 random channels with DGD up to 0.3 symbol end with the X and Y outputs a symbol apart in the bit-true
-  model, 15 in the float64 model, and so do 22 of the acquisition test's 100 channels (16 of them with DGD
-  above 0.3 symbol). The skewed pairs end with their tap-energy centroids only 0.3 to 1.0 tap apart instead
-  of about two taps (aligned pairs at most 0.23 tap), because the part of the centre spike outside the
-  signal band gets no gradient and stays at the centre tap of both rows (the target settings have no
-  leakage). A move carries that part along, so it does not bring the centroids together either, and in the
-  float64 model one channel moves its Y row back and forth after convergence. `test_row_centring` is listed
-  as a known failure.
 - `make ci` takes 51 minutes for both blocks, over the 45 minutes it aims at. The bounded cover run of the
   equalizer's 12-lane top (`cpr_eq_top_order.cover`) takes 15 minutes of it, because the re-pipelined FIR's
   products by the constant taps of that proof are no longer folded before the solver, and it ran in 3.5
