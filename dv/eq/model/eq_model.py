@@ -670,9 +670,9 @@ class Equalizer:
     # Row centring
 
     def row_energy(self):
-        """(E, M) of the X and Y rows on the smoothed taps in use: integers on q = g >>> 8 in the bit-true form,
-        floats on the smoothed unrounded taps over 16 in the float form. M is the energy moment about the centre
-        tap."""
+        """(E, M) of the X and Y rows on the smoothed taps in use: integers on q = trunc(g / 256) in the bit-true
+        form, floats on the smoothed unrounded taps over 16 in the float form. M is the energy moment about the
+        centre tap."""
         taps = self.taps_in_use()
         n = self.taps
         # Binomial smoothing 1 4 6 4 1, zero outside the span
@@ -682,7 +682,8 @@ class Equalizer:
         if self.float_mode:
             t = t / SMOOTHING_GAIN
         else:
-            t = np.floor(t.real / float(1 << SMOOTHING_SHIFT)) + 1j * np.floor(t.imag / float(1 << SMOOTHING_SHIFT))
+            # Rounded towards zero, so that a row and its negation measure alike
+            t = np.trunc(t.real / float(1 << SMOOTHING_SHIFT)) + 1j * np.trunc(t.imag / float(1 << SMOOTHING_SHIFT))
         energy = t.real ** 2 + t.imag ** 2
         lever = np.arange(self.taps) - (self.taps - 1) // 2
         rows = []

@@ -677,16 +677,20 @@ def test_centroid_rounds_towards_zero():
         assert eq.read(em.ADDR_CENTROID) == ((51 << 16) | (-51 & 0xFFFF), 0)
 
 
-def test_centring_q_floors_negative_taps():
-    """g >>> 8 floors. A tap of -1 gives g = -1 -4 -6 -4 -1 and q = -1 on all five taps, while a tap of 42
-    (g up to 252) gives q = 0."""
+def test_centring_q_rounds_towards_zero():
+    """g / 256 rounds towards zero. A tap of -1 gives g = -1 -4 -6 -4 -1 and q = 0 on all five taps, as a tap
+    of 42 (g up to 252) does, so the row has no energy."""
     eq = loaded({(XX, CENTRE + 1): tap(-1 + 42j)}, em.MODE_DD)
-    # energy 1 at k - c = -1 .. 3
-    assert eq.row_energy() == [(5, 5), (0, 0)]
+    assert eq.row_energy() == [(0, 0), (0, 0)]
 
-    # -43: g = -43 -172 -258 -172 -43 and q = -1 -1 -2 -1 -1. 43j: g peaks at 258, q = 1 at the tap alone.
+    # -43: g = -43 -172 -258 -172 -43 and q = 0 0 -1 0 0. 43j: q = 1 at the tap alone.
     eq = loaded({(YY, CENTRE - 1): tap(-43 + 43j)}, em.MODE_DD)
-    assert eq.row_energy() == [(0, 0), (9, -9)]
+    assert eq.row_energy() == [(0, 0), (2, -2)]
+
+    # A row and its negation measure alike
+    row = {(XX, CENTRE + 1): tap(300 - 700j), (XY, CENTRE + 2): tap(-517 + 95j), (XX, CENTRE - 3): tap(129 + 1j)}
+    negated = {key: -value for key, value in row.items()}
+    assert loaded(row, em.MODE_DD).row_energy() == loaded(negated, em.MODE_DD).row_energy()
 
 
 @pytest.mark.parametrize("float_mode", [False, True])

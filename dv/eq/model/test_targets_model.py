@@ -101,10 +101,22 @@ def steady_dd(out_x, out_y, chan, eq):
 
 
 def moves_of(eq):
-    """Row moves of a run: the window, the beats accepted at its end and the kind, such as y+1 for a Y row
-    moved to h(k + 2)."""
-    return [{"window": t["window"], "end": t["beat"], "kind": f"{t['move'][0]}{t['move'][1]:+d}"}
-            for t in eq.trace if t["move"]]
+    """Row moves of a run: the window, the beats accepted at its end, the kind, such as y+1 for a Y row moved
+    to h(k + 2), and the change of the moved row's centroid in taps from the window to the next one, whose
+    taps the move has reached (None when the next window is frozen or missing)."""
+    moves = []
+    for index, t in enumerate(eq.trace):
+        if not t["move"]:
+            continue
+        row = 0 if t["move"][0] == "xy" else 1
+        after = eq.trace[index + 1]["centroid"] if index + 1 < len(eq.trace) else None
+        change = None
+        if t["centroid"] is not None and after is not None:
+            change = (after[row] - t["centroid"][row]) / 256.0
+        gap = None if t["centroid"] is None else (t["centroid"][1] - t["centroid"][0]) / 256.0
+        moves.append({"window": t["window"], "end": t["beat"], "kind": f"{t['move'][0]}{t['move'][1]:+d}",
+                      "change": change, "gap": gap})
+    return moves
 
 
 def skew_of(result):
@@ -280,6 +292,13 @@ def test_row_centring(model):
     if moves:
         ends = sorted(m["end"] for m in moves)
         print(f"  moves made by windows ending at beats {ends[0]} to {ends[-1]}, median {int(np.median(ends))}")
+        changes = [abs(m["change"]) for m in moves if m["change"] is not None]
+        if changes:
+            print(f"  centroid change of the moved row over the window after a move {min(changes):.2f} to "
+                  f"{max(changes):.2f} taps ({len(changes)} moves)")
+        gaps = [abs(m["gap"]) for m in moves if m["kind"].startswith("y") and m["gap"] is not None]
+        if gaps:
+            print(f"  |Y - X| centroid of the windows that moved the Y row {min(gaps):.2f} to {max(gaps):.2f} taps")
     for r in runs:
         if r["skew"] or r["moves"]:
             x, y = (value / 256.0 for value in r["centroid"])
