@@ -9,8 +9,10 @@ cover
 prove: mode prove
 prove: timeout 600
 bmc: mode bmc
-# Depth 54 leaves 10 cycles for input gaps and stalls beside the 4 cycles of reset and release, the 38 of
-# latency and the 2 of the output buffer
+# Both bounded runs go to depth 54, which leaves 10 cycles for input gaps, stalls and further resets beside
+# the 4 cycles of reset and release, the 38 of latency and the 2 of the output buffer. That fills the
+# pipeline and the buffer with beats and bubbles in any order. Longer traffic rests on the unbounded proof of
+# cpr_stream_order. Each step past 50 takes about twice as long as the one before.
 bmc: depth 54
 bmc: timeout 840
 bmc_counts: mode bmc

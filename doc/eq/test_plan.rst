@@ -114,16 +114,36 @@ cpr_eq_taps.adapt       Unbounded: at most one change from adaptation between tw
 cpr_eq_top_order.prove  Unbounded, on the real 12-lane top: the port rules in and after reset.
 cpr_eq_top_order.bmc    Bounded to 20 cycles on the real 12-lane top with the centre spike: every lane in
                         place, each marked beat delivered once and in order, the latency of 7, at most 8
-                        beats in flight. Twenty cycles cover reset and release, the latency, both buffer
-                        entries and seven cycles of gaps and stalls; longer traffic rests on the skeleton's
-                        unbounded proof.
-``*.cover``             The harnesses reach their interesting states.
+                        beats in flight.
+``*.cover``             The harnesses reach their interesting states within the depth of the run.
 ======================= ===========================================================================
 
-The bounded runs of the 12-lane top drive the FIR's tap copies with the centre spike. The products by zero
-fold away before the solver starts, and the solver's own rewriting takes the products by the unity parts. The
-run ``cpr_eq_top_order.cover`` then takes about 16 minutes, most of the time of ``make formal``, and
-``cpr_eq_top_order.bmc`` about 6.
+The bounded run covers every input sequence of 20 cycles from reset. They are 4 cycles of reset and release,
+the latency of 7, the 2 entries of the output buffer and 7 more for gaps, stalls and further resets, which is
+enough to fill the pipeline and the buffer with beats and bubbles in any order and to stall with a marked beat
+in any stage. Longer traffic rests on the unbounded proof of the skeleton, whose ingress, stall rule and output
+unit are those of the top. Each step past 16 takes about twice as long as the one before. The cover run
+reaches a delivery while the input is stalled, the delivery bound and the delivery of the second marked beat
+by step 12, and a cover point that is not reached within its 30 steps fails the run.
+
+The runs of the 12-lane top keep only the logic that their checks read. The script splits every bus into
+single bits before it deletes everything outside the cone of the checks, because a check that reads one bit
+of a bus would otherwise keep the drivers of all its bits, which here would bring in the tracker, the error
+unit, the correlator and the tap bank. Deleting logic outside the cone changes no value that a check reads.
+What remains for the bounded runs is the ingress, the FIR, the output unit, the stall and reset registers
+and the harness, about 7,400 flip-flops, and for the port rules of ``cpr_eq_top_order.prove`` 33
+flip-flops.
+
+The bounded runs also drive the FIR's tap copies with the centre spike, and this is the one restriction of
+the design in them. It holds within the bound, because at most 16 beats are accepted, fewer than the 64 of
+the shortest window, so no update is applied, and the registers are only read, so no tap is written or
+reset. A beat reaches the output only through copies that were loaded from the bank as it entered the FIR,
+and the simulation run of the harness checks the copies against the spike there. The script then folds the
+products by the spike. It leaves the flip-flops alone while doing so, so that a register without a reset
+starts from any value, as it does in silicon.
+
+On the 8-core machine, shared with other jobs, ``cpr_eq_top_order.prove`` took 66 s, ``bmc`` 210 s and
+``cover`` 162 s. About 1.5 minutes of each data run go to reading and cutting the design.
 
 Coverage and mutants
 --------------------
