@@ -2,8 +2,10 @@
 """Records check results under build/results and prints the closing summary."""
 import argparse
 import pathlib
+import resource
 import subprocess
 import sys
+import time
 
 PASS_LINE = "TEST PASSED"
 FAIL_LINE = "TEST FAILED"
@@ -17,11 +19,31 @@ def write_status(root, name, verdict, reason):
     path.write_text(f"{verdict} {reason}\n")
 
 
+class Stopwatch:
+    """Wall time and the processor time of finished child processes."""
+
+    def __init__(self):
+        self.wall = time.monotonic()
+        self.cpu = self.child_cpu()
+
+    @staticmethod
+    def child_cpu():
+        usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+        return usage.ru_utime + usage.ru_stime
+
+    def write(self, path):
+        """Wall and processor seconds, and the peak memory in MB of the largest process so far."""
+        peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 1024
+        path.parent.mkdir(parents=True, exist_ok=True)
+        path.write_text(f"{time.monotonic() - self.wall:.1f} {self.child_cpu() - self.cpu:.1f} {peak:.0f}\n")
+
+
 def run(args):
     root = pathlib.Path(args.dir)
     log = root / (args.name + ".log")
     log.parent.mkdir(parents=True, exist_ok=True)
     command = args.command[1:] if args.command[:1] == ["--"] else args.command
+    watch = Stopwatch()
     with open(log, "w") as out:
         try:
             rc = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
@@ -31,6 +53,7 @@ def run(args):
         except OSError as error:
             out.write(f"cannot run {command[0]}: {error}\n")
             rc = 127
+    watch.write(root / (args.name + ".time"))
     text = log.read_text(errors="replace")
     if not args.quiet or rc != 0:
         sys.stdout.write(text)
@@ -42,6 +65,33 @@ def run(args):
         write_status(root, args.name, "fail", f"exit code {rc}")
     print(f"{'PASS' if rc == 0 else 'FAIL'} {args.name}")
     return rc
+
+
+def timed(args):
+    """Runs a step with its output passed through, keeps its exit code and records its times."""
+    command = args.command[1:] if args.command[:1] == ["--"] else args.command
+    watch = Stopwatch()
+    try:
+        rc = subprocess.run(command).returncode
+    except OSError as error:
+        print(f"cannot run {command[0]}: {error}")
+        rc = 127
+    watch.write(pathlib.Path(args.dir) / "steps" / (args.name + ".time"))
+    return rc
+
+
+def times(args):
+    """Wall and processor seconds of every recorded step and check, longest first."""
+    root = pathlib.Path(args.dir)
+    rows = []
+    for path in root.rglob("*.time"):
+        wall, cpu, peak = (float(v) for v in path.read_text().split()[:3])
+        rows.append((wall, cpu, peak, str(path.relative_to(root).with_suffix(""))))
+    rows.sort(reverse=True)
+    print("  wall s     cpu s  peak MB  step")
+    for wall, cpu, peak, name in rows[:args.limit or None]:
+        print(f"{wall:8.1f} {cpu:9.1f} {peak:8.0f}  {name}")
+    return 0
 
 
 def judge(log, rc_file):
@@ -129,6 +179,13 @@ def main():
     p.add_argument("--quiet", action="store_true")
     p.add_argument("command", nargs=argparse.REMAINDER)
     p.set_defaults(handler=run)
+    p = sub.add_parser("time", help="run a step as it is and record its wall and processor time")
+    p.add_argument("name")
+    p.add_argument("command", nargs=argparse.REMAINDER)
+    p.set_defaults(handler=timed)
+    p = sub.add_parser("times", help="list the recorded times, longest first")
+    p.add_argument("--limit", type=int, default=0)
+    p.set_defaults(handler=times)
     p = sub.add_parser("judge", help="judge simulation logs named in a list")
     p.add_argument("group")
     p.add_argument("list")
