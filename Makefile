@@ -68,6 +68,7 @@ top_files := -F $(RTL_DIR)/cpr.f -F $(TB_LIST)
 
 RESULTS := $(PYTHON) scripts/results.py --dir $(RESULTS_DIR)
 RECORD := $(RESULTS) run --quiet --timeout $(STEP_TIMEOUT)
+TIMED := $(RESULTS) time
 JUDGE := $(RESULTS) judge
 SUMMARY := $(RESULTS) summary $(addprefix --known ,$(KNOWN_ISSUES))
 
@@ -75,18 +76,50 @@ FORMAT_FILES = $(shell find rtl dv -name "*.sv" -o -name "*.svh" | sort)
 
 .PHONY: ci lint elab test test-verilator mutants synth format-check check-tools clean
 .PHONY: lint-steps elab-steps test-steps test-top test-targets test-model test-units cases check-one mutant-steps
+.PHONY: ci-steps ci-formal ci-engine ci-eq ci-models ci-checks
 
 # Every check leaves build/results/<group>/<name>.status and .log. A failure listed in dv/known_issues.txt
 # (a test name and a reason per line) is reported but does not fail the run.
+# CI runs its steps in lanes side by side, because most steps keep all cores busy for only part of their
+# time: a case writer waits on its longest case, a proof runs on one core and a build ends in a few long
+# compiles. Each lane keeps the order its steps need, so every case folder is written once, before the
+# simulator, the coverage runs and the mutants read it. Each step's wall and processor time goes to
+# build/results/steps.
+CI_LANES := ci-formal ci-eq ci-engine ci-models ci-checks
+# Proofs at a time beside the other lanes
+CI_FORMAL_JOBS ?= 3
+
 ci:
 	@rm -rf $(RESULTS_DIR)
-	-@$(MAKE) --no-print-directory -k lint-steps elab-steps
-	-@$(MAKE) --no-print-directory -k test-steps
-	-@$(MAKE) --no-print-directory coverage-steps
-	-@$(MAKE) --no-print-directory eq-coverage-steps
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) formal-steps
-	-@$(MAKE) --no-print-directory mutant-steps
+	-@$(TIMED) ci -- $(MAKE) --no-print-directory -k -j$(words $(CI_LANES)) -Oline ci-steps
+	@$(RESULTS) times --limit 40
 	@$(SUMMARY)
+
+ci-steps: $(CI_LANES)
+
+ci-formal:
+	-@$(TIMED) formal -- $(MAKE) --no-print-directory -k -j$(CI_FORMAL_JOBS) formal-steps
+
+ci-eq:
+	-@$(TIMED) eq_top -- $(MAKE) --no-print-directory -k eq-test-top
+	-@$(TIMED) eq_targets -- $(MAKE) --no-print-directory -k eq-test-targets
+	-@$(TIMED) eq_coverage -- $(MAKE) --no-print-directory eq-coverage-steps
+	-@$(TIMED) eq_mutants -- $(MAKE) --no-print-directory eq-mutant-steps
+
+ci-engine:
+	-@$(TIMED) top -- $(MAKE) --no-print-directory -k test-top
+	-@$(TIMED) targets -- $(MAKE) --no-print-directory -k test-targets
+	-@$(TIMED) coverage -- $(MAKE) --no-print-directory coverage-steps
+	-@$(TIMED) mutants -- $(MAKE) --no-print-directory engine-mutant-steps
+
+ci-models:
+	-@$(TIMED) eq_model -- $(MAKE) --no-print-directory -k eq-test-model
+	-@$(TIMED) model -- $(MAKE) --no-print-directory -k test-model
+
+ci-checks:
+	-@$(TIMED) lint -- $(MAKE) --no-print-directory -k -j$(JOBS) lint-steps elab-steps
+	-@$(TIMED) units -- $(MAKE) --no-print-directory -k test-units
+	-@$(TIMED) eq_units -- $(MAKE) --no-print-directory -k eq-test-units
 
 # Lint
 lint:
@@ -221,8 +254,16 @@ mutants:
 	@$(SUMMARY) mutant
 
 mutant-steps:
-	-@$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --results $(RESULTS_DIR)/mutant \
+	-@$(MAKE) --no-print-directory engine-mutant-steps
+	@$(MAKE) --no-print-directory eq-mutant-steps
+
+.PHONY: engine-mutant-steps eq-mutant-steps
+
+engine-mutant-steps:
+	@$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --results $(RESULTS_DIR)/mutant \
 	  --build $(BUILD)/mutants --cases $(CASES) --jobs $(JOBS)
+
+eq-mutant-steps:
 	@[ -s $(EQ_BUILD)/top/list.txt ] || $(MAKE) --no-print-directory eq-cases
 	@$(PYTHON) scripts/mutants.py --table $(EQ_MUTANT_TABLE) run --units "$(EQ_MUTANT_UNITS)" \
 	  --results $(RESULTS_DIR)/mutant --build $(BUILD)/mutants --cases $(CASES) --eq-cases $(EQ_CASES) \
@@ -364,10 +405,10 @@ formal_timeout_cpr_top_order.cover := 660
 # The equalizer's runs
 FORMAL_EQ_RUNS := cpr_eq_order.prove cpr_eq_order.cover cpr_eq_taps.prove cpr_eq_taps.changes cpr_eq_taps.adapt \
   cpr_eq_taps.cover cpr_eq_top_order.prove cpr_eq_top_order.bmc cpr_eq_top_order.cover
-formal_timeout_cpr_eq_top_order.prove := 1200
+formal_timeout_cpr_eq_top_order.prove := 600
 formal_timeout_cpr_eq_taps.cover := 1200
-formal_timeout_cpr_eq_top_order.cover := 2400
-formal_timeout_cpr_eq_top_order.bmc := 1800
+formal_timeout_cpr_eq_top_order.cover := 900
+formal_timeout_cpr_eq_top_order.bmc := 1200
 FORMAL_SIM_FILES := -F $(RTL_DIR)/cpr_layout.f -F formal/fv.f formal/tb_cpr_fv.sv
 FORMAL_EQ_SIM_FILES := -F $(RTL_DIR)/eq/cpr_eq_layout.f -F formal/eq/fv.f formal/eq/tb_cpr_eq_fv.sv
 
@@ -378,7 +419,13 @@ formal:
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) formal-steps
 	@$(SUMMARY) formal
 
-formal-steps: $(FORMAL_RUNS:%=formal-run-%) $(FORMAL_EQ_RUNS:%=formal-eq-run-%) formal-sim formal-eq-sim
+# The longest runs start first, so that none of them is left to run alone at the end
+FORMAL_FIRST := formal-run-cpr_top_order.bmc_counts formal-run-cpr_top_order.bmc formal-run-cpr_top_order.cover \
+  formal-eq-run-cpr_eq_top_order.bmc formal-eq-run-cpr_eq_top_order.cover formal-eq-run-cpr_eq_top_order.prove \
+  formal-run-cpr_slip.prove_full formal-run-cpr_top_order.prove
+
+formal-steps: $(FORMAL_FIRST) $(FORMAL_RUNS:%=formal-run-%) $(FORMAL_EQ_RUNS:%=formal-eq-run-%) formal-sim \
+  formal-eq-sim
 
 formal-run-%:
 	@mkdir -p $(FORMAL_DIR)
