@@ -85,8 +85,13 @@ def times(args):
     root = pathlib.Path(args.dir)
     rows = []
     for path in root.rglob("*.time"):
-        wall, cpu, peak = (float(v) for v in path.read_text().split()[:3])
-        rows.append((wall, cpu, peak, str(path.relative_to(root).with_suffix(""))))
+        name = str(path.relative_to(root).with_suffix(""))
+        try:
+            wall, cpu, peak = (float(v) for v in path.read_text().split()[:3])
+        except ValueError:
+            print(f"unreadable time file: {name}")
+            continue
+        rows.append((wall, cpu, peak, name))
     rows.sort(reverse=True)
     print("  wall s     cpu s  peak MB  step")
     for wall, cpu, peak, name in rows[:args.limit or None]:
