@@ -92,7 +92,7 @@ CI_FORMAL_JOBS ?= 3
 ci:
 	@rm -rf $(RESULTS_DIR)
 	-@$(TIMED) ci -- $(MAKE) --no-print-directory -k -j$(words $(CI_LANES)) -Oline ci-steps
-	@$(RESULTS) times --limit 40
+	-@$(RESULTS) times --limit 40
 	@$(SUMMARY)
 
 ci-steps: $(CI_LANES)
