@@ -130,9 +130,9 @@ The runs of the 12-lane top keep only the logic that their checks read. The scri
 single bits before it deletes everything outside the cone of the checks, because a check that reads one bit
 of a bus would otherwise keep the drivers of all its bits, which here would bring in the tracker, the error
 unit, the correlator and the tap bank. Deleting logic outside the cone changes no value that a check reads.
-What remains for the bounded runs is the ingress, the FIR, the output unit, the stall and reset registers
-and the harness, about 7,400 flip-flops, and for the port rules of ``cpr_eq_top_order.prove`` 33
-flip-flops.
+What remains for the bounded runs is the ingress's sample registers and valid flag, the FIR's datapath and
+valid flags, the output unit, the stall registers, the reset synchronizer, the ready flag of the register
+port and the harness, about 7,400 flip-flops. The port rules of ``cpr_eq_top_order.prove`` keep 33.
 
 The bounded runs also drive the FIR's tap copies with the centre spike, and this is the one restriction of
 the design in them. It holds within the bound, because at most 16 beats are accepted, fewer than the 64 of
