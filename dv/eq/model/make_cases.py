@@ -14,8 +14,9 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import eq_channel as ch  # noqa: E402
 import eq_model as em  # noqa: E402
 
-CASE_DIR = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
-DEFAULT_OUT = pathlib.Path("/work/main/build/eq_cases")
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+CASE_DIR = ROOT / "dv" / "eq" / "tests" / "cases"
+DEFAULT_OUT = ROOT / "build" / "eq" / "cases"
 CFG_DEFAULTS = {"sink": "always", "ready_pct": 100, "seed": 1, "watchdog": 4000, "check_latency": 0}
 
 # Reads of ID that run before a reset under a sink that can stall, so that every accepted beat has left
