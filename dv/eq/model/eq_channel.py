@@ -77,17 +77,17 @@ def generate(beats, lanes, seed, modulation="qpsk", snr_db=20.0, rotation="rando
     [0, DGD_MAX] symbols with a random principal state, dispersion uniform in +-CD_MAX, roll-off uniform in
     ROLLOFF_RANGE and sampling phase uniform in [0, 1) sample.
 
-    The overall pulse is raised-cosine, so the noise-free signal passes through each symbol exactly at
-    its sample. The AWGN is added before the receiver's matched root-raised-cosine filter, so snr_db is the
-    symbol energy over the noise variance at the symbol instants (Es/N0). Dispersion cd is the group delay
+    The overall pulse is raised-cosine, so the noise-free signal passes through each symbol at its sample.
+    The AWGN is added before the receiver's matched root-raised-cosine filter, and snr_db is the symbol
+    energy over the noise variance at the symbol instants (Es/N0). Dispersion cd is the group delay
     difference in symbols between the frequencies -Rs/2 and +Rs/2, as the all-pass exp(j pi cd f^2).
     pol_rate is the angular speed of the Stokes vector on the Poincare sphere in rad/s, about a random
     axis, at baud symbols a second. linewidth_t is the combined linewidth times the symbol time, and the
     Wiener phase and freq_offset (in units of the symbol rate) are common to both polarizations.
     input_amplitude is the RMS per axis of the noise-free input at the symbol instants. NOMINAL_RMS of
     the modulation puts the symbols at the output scale with the centre spike. The default is the 16QAM
-    one for both modulations, which keeps the peaks of either inside 8 bits, so QPSK needs a tap gain of
-    about 1.34.
+    one for both modulations, which keeps the peaks of either inside 8 bits and leaves QPSK needing a tap
+    gain of about 1.34.
     """
     # Separate streams for the draws, the symbols, the noise and the phase, so that a longer channel of the
     # same seed starts with the shorter one

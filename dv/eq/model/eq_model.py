@@ -119,7 +119,7 @@ def cordic_angle(x0, y0):
 
 
 def _word(value):
-    """Low 32 bits of a register value; the float form floors and gives 0 for a value that has diverged."""
+    """Low 32 bits of a register value. The float form floors it and gives 0 for a value that has diverged."""
     value = float(value) if not isinstance(value, int) else value
     if isinstance(value, float):
         value = int(math.floor(value)) if math.isfinite(value) else 0
@@ -264,7 +264,7 @@ class Equalizer:
         return signed(int(v), 16)
 
     def _trig(self, phase):
-        """(c, s) of phases in 2^-18 turn, amplitude 2047 from the table, or exactly 2048 in float."""
+        """(c, s) of phases in 2^-18 turn, amplitude 2047 from the table, or 2048 in float."""
         if self.float_mode:
             angle = 2 * math.pi * phase / PHASE_MOD
             return 2048.0 * np.cos(angle), 2048.0 * np.sin(angle)
@@ -283,13 +283,13 @@ class Equalizer:
         self.regs = {addr: reset for addr, (_, reset) in SETTINGS.items()}
         self.tap_index = 0
         self.H = self.spike()
-        self.hist_x = np.zeros(self.taps - 2, dtype=complex)
-        self.hist_y = np.zeros(self.taps - 2, dtype=complex)
+        self.history_x = np.zeros(self.taps - 2, dtype=complex)
+        self.history_y = np.zeros(self.taps - 2, dtype=complex)
         self.started = False
         self.beat_count = 0
-        self.window_pos = 0
+        self.window_position = 0
         self.window_number = 0
-        self.win = None
+        self.settings = None
         self.auto_count = 0
         self.previous_mode = None
         self.restart = False
@@ -328,13 +328,13 @@ class Equalizer:
                               regs[ADDR_FLOOR], regs[ADDR_RHO], regs[ADDR_CENTRE], dd)
 
     def window_in_progress(self):
-        """Settings of the window in progress: the registers before the first beat, else the last window's
-        copy, which holds from a window's first beat to the next window's first beat."""
-        return self.win if self.started else self._settings_now()
+        """Settings of the window in progress. Before the first beat they are the registers, and after it the
+        copy taken at the first beat of the window."""
+        return self.settings if self.started else self._settings_now()
 
     def status(self):
-        win = self.window_in_progress()
-        return (win.mode | (int(win.dd) << 2) | (int(win.freeze) << 3) | (int(self.pending) << 4)
+        settings = self.window_in_progress()
+        return (settings.mode | (int(settings.dd) << 2) | (int(settings.freeze) << 3) | (int(self.pending) << 4)
                 | (int(self.status_los) << 5) | (int(self.started) << 6))
 
     def tap_writable(self):
@@ -400,9 +400,9 @@ class Equalizer:
             part = 0 if addr == ADDR_TAP_RE else 1
             old = self._tap_value(part) & 0xFF_FFFF
             value = signed(merge_bytes(old, data, strb, 0xFF_FFFF), ACC_WIDTH)
-            filt, k = divmod(self.tap_index, self.taps)
-            h = self.H[filt, k]
-            self.H[filt, k] = complex(value, h.imag) if part == 0 else complex(h.real, value)
+            filter_index, k = divmod(self.tap_index, self.taps)
+            h = self.H[filter_index, k]
+            self.H[filter_index, k] = complex(value, h.imag) if part == 0 else complex(h.real, value)
             return 0
         if addr == ADDR_COMMAND:
             if strb & 1:
@@ -424,19 +424,19 @@ class Equalizer:
     # Beats
 
     def _start_window(self):
-        win = self._settings_now()
-        mode = win.mode
+        settings = self._settings_now()
+        mode = settings.mode
         if mode == MODE_AUTO:
             if self.previous_mode != MODE_AUTO or self.restart:
                 self.auto_count = 0
-            win.dd = self.auto_count >= win.auto_windows
-            if not win.freeze:
+            settings.dd = self.auto_count >= settings.auto_windows
+            if not settings.freeze:
                 self.auto_count = min(self.auto_count + 1, 255)
         else:
-            win.dd = mode in (MODE_DD, MODE_DD3)
+            settings.dd = mode in (MODE_DD, MODE_DD3)
         self.previous_mode = mode
         self.restart = False
-        self.win = win
+        self.settings = settings
         self.sums = {"g": np.zeros((4, self.taps), dtype=complex), "we": 0.0, "pin": 0.0, "px": 0.0,
                      "py": 0.0, "c": np.zeros(3, dtype=complex), "delta": 0.0, "omega": 0}
 
@@ -472,22 +472,22 @@ class Equalizer:
         y = np.asarray(y, dtype=complex).reshape(-1)
         if x.size != 2 * self.lanes or y.size != 2 * self.lanes:
             raise ValueError("a beat has 2L samples of each polarization")
-        if self.window_pos == 0:
+        if self.window_position == 0:
             self._start_window()
-        if self.window_pos == self.k_update and self.report is not None:
+        if self.window_position == self.k_update and self.report is not None:
             self._report_beat()
         self.started = True
 
         # Butterfly FIR
-        xs = np.concatenate((self.hist_x, x))
-        ys = np.concatenate((self.hist_y, y))
+        xs = np.concatenate((self.history_x, x))
+        ys = np.concatenate((self.history_y, y))
         wx = xs[self.window_index]
         wy = ys[self.window_index]
         t = self.taps_in_use()
         full_x = wx @ t[0] + wy @ t[1]
         full_y = wx @ t[2] + wy @ t[3]
-        self.hist_x = xs[2 * self.lanes:]
-        self.hist_y = ys[2 * self.lanes:]
+        self.history_x = xs[2 * self.lanes:]
+        self.history_y = ys[2 * self.lanes:]
         if self.float_mode:
             out_x, out_y = full_x / 1024.0, full_y / 1024.0
         else:
@@ -498,21 +498,21 @@ class Equalizer:
                     out_x[self.subset], out_y[self.subset])
 
         self.beat_count += 1
-        self.window_pos += 1
-        if self.window_pos == 1 << self.win.window_log:
+        self.window_position += 1
+        if self.window_position == 1 << self.settings.window_log:
             self._end_window()
-            self.window_pos = 0
+            self.window_position = 0
             self.window_number += 1
         return out_x, out_y
 
     def _adapt(self, wx, wy, full_x, full_y, out_x, out_y):
-        win = self.win
+        settings = self.settings
         sums = self.sums
-        threshold = win.track_threshold
+        threshold = settings.track_threshold
         p = self._sat(self._rnd(np.stack((full_x, full_y)), 8), 10)  # (2, S)
         power = p.real ** 2 + p.imag ** 2
-        if win.qam16:
-            part = (power < 16 * (win.ring & 0xFFFF)) | (power >= 16 * (win.ring >> 16))
+        if settings.qam16:
+            part = (power < 16 * (settings.ring & 0xFFFF)) | (power >= 16 * (settings.ring >> 16))
         else:
             part = np.ones(p.shape, dtype=bool)
 
@@ -521,7 +521,7 @@ class Equalizer:
         u = self._sat(self._rnd(d, 8), 10)
         pair = part[:, 0::2] & part[:, 1::2]
         e_sum = self._sat(np.sum(self._pow4(u)[pair]), 20)
-        smooth = win.track & 0xF
+        smooth = settings.track & 0xF
         self.F = self.F + self._shr(e_sum * 256.0 - self.F, smooth)
         fr = self._shr(self.F, 8)
         if abs(fr.real) + abs(fr.imag) >= threshold:
@@ -545,18 +545,18 @@ class Equalizer:
         delta = self._wrap16(self.theta[0] - self.theta[1])
 
         # error
-        if win.dd:
+        if settings.dd:
             phi = np.stack([(phi0 + self.theta[0]) % PHASE_MOD, (phi0 + self.theta[1]) % PHASE_MOD])
             c, s = self._trig(phi)
             z = self._rnd(p * (c - 1j * s), 11)
-            if win.qam16:
-                level = 4.0 * ((win.dd_level >> 8) & 0xFF)
+            if settings.qam16:
+                level = 4.0 * ((settings.dd_level >> 8) & 0xFF)
 
                 def slice_axis(a):
                     sign = np.where(a >= 0, 1.0, -1.0)
                     return sign * np.where(np.abs(a) < 2 * level, level, 3 * level)
             else:
-                level = 4.0 * (win.dd_level & 0xFF)
+                level = 4.0 * (settings.dd_level & 0xFF)
 
                 def slice_axis(a):
                     return np.where(a >= 0, level, -level)
@@ -564,9 +564,9 @@ class Equalizer:
             turned = self._rnd(decision * (c + 1j * s), 11)
             error = self._sat(p - turned, 8)
         else:
-            r2 = (win.r2 >> 16) if win.qam16 else (win.r2 & 0xFFFF)
+            r2 = (settings.r2 >> 16) if settings.qam16 else (settings.r2 & 0xFFFF)
             e = p * (power - 16.0 * r2)
-            error = self._sat(self._rnd(e, (win.track >> 8) & 0x1F), 8)
+            error = self._sat(self._rnd(e, (settings.track >> 8) & 0x1F), 8)
 
         # correlator
         g = sums["g"]
@@ -594,29 +594,29 @@ class Equalizer:
         return int(value) >> log
 
     def _end_window(self):
-        win = self.win
+        settings = self.settings
         sums = self.sums
-        log = win.window_log
+        log = settings.window_log
         pin = self._mean(sums["pin"], log)
         px = self._mean(sums["px"], log)
         py = self._mean(sums["py"], log)
-        los = pin < win.los
+        los = pin < settings.los
         reload = reinit = False
         update = move = centroid = None
         self._reinit_flag = False
-        if not win.freeze:
+        if not settings.freeze:
             rows = self.row_energy()
             centroid = self._centroid(rows)
             if los:
                 update = self.H.copy()
-            elif win.mode in (MODE_CMA, MODE_AUTO) and (px < win.floor or py < win.floor):
+            elif settings.mode in (MODE_CMA, MODE_AUTO) and (px < settings.floor or py < settings.floor):
                 update = self.spike()
                 reload = True
             else:
-                update = self._step(win, sums, log, px, py)
+                update = self._step(settings, sums, log, px, py)
                 reinit = self._reinit_flag
-                if not reinit and win.centring:
-                    move = self._centre_move(win, rows)
+                if not reinit and settings.centring:
+                    move = self._centre_move(settings, rows)
                     if move is not None:
                         update = self._shift_rows(update, move)
         self.skip_degeneracy = reinit or move is not None
@@ -624,7 +624,7 @@ class Equalizer:
         self.report = Report(los, reload, reinit, error_power, sums["omega"], update, move, centroid)
         self.trace.append({"window": self.window_number, "beat": self.beat_count, "los": los, "reload": reload,
                            "reinit": reinit, "error_power": sums["we"], "omega": sums["omega"],
-                           "dd": win.dd, "frozen": win.freeze, "delta": self._mean_delta(sums, log),
+                           "dd": settings.dd, "frozen": settings.freeze, "delta": self._mean_delta(sums, log),
                            "move": move, "centroid": centroid})
 
     def _mean_delta(self, sums, log):
@@ -632,34 +632,34 @@ class Equalizer:
             return sums["delta"] / float(1 << log)
         return signed(int(sums["delta"]) >> log, 16)
 
-    def _degenerate(self, win, sums, log, px, py):
-        if win.dd or win.rho == 0 or self.skip_degeneracy:
+    def _degenerate(self, settings, sums, log, px, py):
+        if settings.dd or settings.rho == 0 or self.skip_degeneracy:
             return False
-        # The lag sums have one term a pair where the powers have two, so they are doubled
+        # Lag sums doubled, because they have one term a pair where the powers have two
         for lag, c in enumerate(sums["c"]):
             scale = 1 if lag == 0 else 2
             if self.float_mode:
                 cr, ci = scale * c.real / (1 << log), scale * c.imag / (1 << log)
             else:
                 cr, ci = (scale * int(c.real)) >> log, (scale * int(c.imag)) >> log
-            if 256 * (cr * cr + ci * ci) > win.rho * px * py:
+            if 256 * (cr * cr + ci * ci) > settings.rho * px * py:
                 return True
         return False
 
-    def _step(self, win, sums, log, px, py):
-        mu = ((win.step >> 8) & 0x1F) if win.dd else (win.step & 0x1F)
-        lam = (win.step >> 16) & 0x1F
+    def _step(self, settings, sums, log, px, py):
+        mu = ((settings.step >> 8) & 0x1F) if settings.dd else (settings.step & 0x1F)
+        lam = (settings.step >> 16) & 0x1F
         h = self.H
         leak = self._rnd(h, lam) if lam else 0
         h = self._sat(h - self._rnd(sums["g"] + leak, mu), ACC_WIDTH)
-        self._reinit_flag = self._degenerate(win, sums, log, px, py)
+        self._reinit_flag = self._degenerate(settings, sums, log, px, py)
         n = self.taps
         if self._reinit_flag:
             h[3] = self._sat(np.conj(h[0][::-1]), ACC_WIDTH)
             h[2] = self._sat(-np.conj(h[1][::-1]), ACC_WIDTH)
-        elif win.xy_align:
+        elif settings.xy_align:
             d = self._mean_delta(sums, log)
-            shift = 15 + max((win.step >> 24) & 0xF, 1)
+            shift = 15 + max((settings.step >> 24) & 0xF, 1)
             row = h[2:4]
             re = self._sat(row.real - self._rnd(d * row.imag, shift), ACC_WIDTH)
             im = self._sat(row.imag + self._rnd(d * row.real, shift), ACC_WIDTH)
@@ -670,9 +670,9 @@ class Equalizer:
     # Row centring
 
     def row_energy(self):
-        """(E, M) of the X and Y rows on the smoothed taps in use: integers on q = trunc(g / 256) in the bit-true
-        form, floats on the smoothed unrounded taps over 16 in the float form. M is the energy moment about the
-        centre tap."""
+        """(E, M) of the X and Y rows on the smoothed taps in use, with M the energy moment about the centre tap.
+        The bit-true form gives integers on q = trunc(g / 256), and the float form gives floats on the smoothed
+        unrounded taps over 16."""
         taps = self.taps_in_use()
         n = self.taps
         # Binomial smoothing 1 4 6 4 1, zero outside the span
@@ -711,10 +711,10 @@ class Equalizer:
                 fields.append(value if moment >= 0 else -value)
         return tuple(fields)
 
-    def _centre_move(self, win, rows):
+    def _centre_move(self, settings, rows):
         (ex, mx), (ey, my) = rows
         # Limits below one tap act as one tap
-        tc, td = max(win.centre_tc, 4), max(win.centre_td, 4)
+        tc, td = max(settings.centre_tc, 4), max(settings.centre_td, 4)
         if self.float_mode:
             if ex == 0:
                 return None

@@ -94,10 +94,11 @@ AIMS = ("accept", "stall", "gap")
 class CaseBuilder:
     """Runs the bit-true and float models event by event and records stim.txt and expect.txt.
 
-    Between beats, the testbench runs the accesses queued before a beat in idle cycles ahead of it, which the
-    beat's idle count must leave room for. During traffic, each access line also gives the beat it is placed
-    before and the kind of cycle it aims to complete in, and the testbench completes it between the acceptance
-    of the beat before and that of its own beat, while the beats keep their own idle counts."""
+    Between beats, the testbench runs the accesses queued before a beat in the idle cycles ahead of it, and the
+    idle count of the beat must leave room for them. During traffic, each access line also gives the beat it is
+    placed before and the kind of cycle it aims to complete in. The testbench then completes it after the
+    acceptance of the previous beat and no later than that of the beat it is placed before, and the beats keep
+    their idle counts."""
 
     def __init__(self, name, lanes, sink, traffic=False, random_aims=False, aim_seed=0):
         self.name = name
@@ -245,8 +246,8 @@ class CaseBuilder:
         self.flush(beat_follows=False)
         self.stim.append(f"E {idle}")
         expect = []
-        for number_, segment in enumerate(self.segments):
-            if number_:
+        for index, segment in enumerate(self.segments):
+            if index:
                 expect.append("X")
             expect.extend(em.pack_out_beat(self.out_x[i], self.out_y[i]) for i in segment if self.delivered[i])
         return expect
@@ -331,8 +332,8 @@ class Runner:
             raise ValueError(f"{self.name}: accesses must be between_beats or during_traffic")
         self.builder = CaseBuilder(self.name, self.lanes, self.cfg["sink"], traffic=accesses == "during_traffic",
                                    random_aims="soak" in definition, aim_seed=self.seed)
-        self.chan = make_channel(definition["channel"], self.lanes, self.seed)
-        self.nbeats = len(self.chan["x"]) // (2 * self.lanes)
+        self.channel = make_channel(definition["channel"], self.lanes, self.seed)
+        self.channel_beats = len(self.channel["x"]) // (2 * self.lanes)
         self.cursor = 0
         self.rng = np.random.default_rng([self.seed, 3])
 
@@ -348,10 +349,10 @@ class Runner:
         return [int(pattern[i % len(pattern)]) for i in range(count)]
 
     def next_beat(self, idle=0):
-        if self.cursor >= self.nbeats:
+        if self.cursor >= self.channel_beats:
             raise ValueError(f"{self.name}: script uses more beats than the channel has")
         span = slice(2 * self.lanes * self.cursor, 2 * self.lanes * (self.cursor + 1))
-        self.builder.beat(self.chan["x"][span], self.chan["y"][span], idle, self.cursor)
+        self.builder.beat(self.channel["x"][span], self.channel["y"][span], idle, self.cursor)
         self.cursor += 1
 
     def run_step(self, step):
@@ -367,7 +368,7 @@ class Runner:
         b = self.builder
         op = step["op"]
         if op == "beats":
-            count = self.nbeats - self.cursor if step["count"] == "rest" else int(step["count"])
+            count = self.channel_beats - self.cursor if step["count"] == "rest" else int(step["count"])
             if step.get("to_window_end"):
                 count = self.to_window_end()
             for idle in self.gaps(count, step):
@@ -395,7 +396,7 @@ class Runner:
                          em.ADDR_SHIFT_COUNT, em.ADDR_CENTROID):
                 b.read(addr)
         elif op == "expect_model":
-            # a check of the model's own state, so that a case does what its definition says
+            # Model state, so that a case does what its definition says
             value = getattr(b.eq, step["attr"])
             if "min" in step and value < step["min"]:
                 raise AssertionError(f"{self.name}: {step['attr']} = {value}, expected at least {step['min']}")
@@ -412,8 +413,11 @@ class Runner:
 
     def to_window_end(self):
         eq = self.builder.eq
-        size = 1 << (eq.win.window_log if eq.started and eq.window_pos else 6 + min(eq.regs[em.ADDR_WINDOW] & 7, 4))
-        return size - eq.window_pos if eq.window_pos else size
+        if eq.started and eq.window_position:
+            size = 1 << eq.settings.window_log
+        else:
+            size = 1 << (6 + min(eq.regs[em.ADDR_WINDOW] & 7, 4))
+        return size - eq.window_position if eq.window_position else size
 
     def run(self):
         for step in self.definition["script"]:
@@ -443,9 +447,9 @@ class Soak(Runner):
         b = self.builder
         eq = b.eq
         rng = self.rng
-        resets = set(int(v) for v in rng.integers(200, self.nbeats - 200, soak.get("resets", 6)))
+        resets = set(int(v) for v in rng.integers(200, self.channel_beats - 200, soak.get("resets", 6)))
         b.write(em.ADDR_STEP, number(soak.get("step", 0x0200_0303)))
-        while self.cursor < self.nbeats:
+        while self.cursor < self.channel_beats:
             m = self.cursor
             if m in resets:
                 b.reset(int(rng.integers(2, 7)))
@@ -520,7 +524,7 @@ def write_case(definition, out_dir):
     np.savez_compressed(
         folder / "reference.npz",
         lanes=runner.lanes, taps=em.TAPS, centre_delay=em.CENTRE_DELAY,
-        sym_x=runner.chan["sym_x"], sym_y=runner.chan["sym_y"],
+        sym_x=runner.channel["sym_x"], sym_y=runner.channel["sym_y"],
         channel_beat=np.array(b.channel_beat, dtype=np.int64),
         segment=np.array(b.segment_of, dtype=np.int64),
         delivered=np.array(b.delivered, dtype=bool),
@@ -535,7 +539,7 @@ def write_case(definition, out_dir):
         window_flags=np.array([[t["los"], t["reload"], t["reinit"], t["frozen"]] for t in trace], dtype=bool)
         .reshape(-1, 4),
         targets=json.dumps(definition.get("targets", {})),
-        params=json.dumps(runner.chan["params"], default=lambda v: np.asarray(v).tolist() if not isinstance(
+        params=json.dumps(runner.channel["params"], default=lambda v: np.asarray(v).tolist() if not isinstance(
             v, complex) else [v.real, v.imag]),
         counts=json.dumps(b.counts),
     )
@@ -543,7 +547,7 @@ def write_case(definition, out_dir):
 
 
 def load_definitions(names=None):
-    defs = []
+    definitions = []
     for path in sorted(CASE_DIR.glob("*.json")):
         definition = json.loads(path.read_text())
         if "stimulus_of" in definition:
@@ -552,8 +556,8 @@ def load_definitions(names=None):
             definition = base
         if names and definition["name"] not in names:
             continue
-        defs.append(definition)
-    return defs
+        definitions.append(definition)
+    return definitions
 
 
 def _job(args):
@@ -568,18 +572,18 @@ def main():
     parser.add_argument("-o", "--out", default=str(DEFAULT_OUT))
     parser.add_argument("-j", "--jobs", type=int, default=8)
     args = parser.parse_args()
-    defs = load_definitions(args.cases)
-    if args.cases and len(defs) != len(args.cases):
-        found = {d["name"] for d in defs}
+    definitions = load_definitions(args.cases)
+    if args.cases and len(definitions) != len(args.cases):
+        found = {d["name"] for d in definitions}
         sys.exit(f"unknown case: {', '.join(c for c in args.cases if c not in found)}")
     # longest first, so the soak does not start last
-    defs.sort(key=lambda d: -sum(s.get("beats", 0) for s in d["channel"].get("segments", [d["channel"]])))
-    with multiprocessing.Pool(min(args.jobs, len(defs))) as pool:
-        for name, beats, folder, counts in pool.imap_unordered(_job, [(d, args.out) for d in defs]):
+    definitions.sort(key=lambda d: -sum(s.get("beats", 0) for s in d["channel"].get("segments", [d["channel"]])))
+    with multiprocessing.Pool(min(args.jobs, len(definitions))) as pool:
+        for name, beats, folder, counts in pool.imap_unordered(_job, [(d, args.out) for d in definitions]):
             extra = f" ({', '.join(f'{k} {v}' for k, v in sorted(counts.items()))})" if counts else ""
             print(f"{name}: {beats} beats -> {folder}{extra}", flush=True)
     failed = []
-    for definition in defs:
+    for definition in definitions:
         other = definition.get("expect_same_as")
         if other:
             mine = (pathlib.Path(args.out) / definition["name"] / "expect.txt").read_text()

@@ -97,16 +97,16 @@ def scalar_beat_check(eq, x, y):
         return crnd(mul(w, w), 8)
 
     acc = eq.H
-    if eq.window_pos == eq.k_update and eq.report is not None and eq.report.update is not None:
+    if eq.window_position == eq.k_update and eq.report is not None and eq.report.update is not None:
         acc = eq.report.update
     acc = np.clip(np.floor((acc.real + 2048) / 4096), -2048, 2047) + 1j * np.clip(
         np.floor((acc.imag + 2048) / 4096), -2048, 2047)
     taps = [[(int(v.real), int(v.imag)) for v in row] for row in acc]
-    xs = [(int(v.real), int(v.imag)) for v in np.concatenate((eq.hist_x, x))]
-    ys = [(int(v.real), int(v.imag)) for v in np.concatenate((eq.hist_y, y))]
+    xs = [(int(v.real), int(v.imag)) for v in np.concatenate((eq.history_x, x))]
+    ys = [(int(v.real), int(v.imag)) for v in np.concatenate((eq.history_y, y))]
     F = (int(eq.F.real), int(eq.F.imag))
     omega = eq.omega
-    win = eq.win if eq.window_pos else eq._settings_now()
+    settings = eq.settings if eq.window_position else eq._settings_now()
     p = {}
     for n in eq.subset:
         for pol, (fa, fb) in enumerate(((0, 1), (2, 3))):
@@ -128,11 +128,12 @@ def scalar_beat_check(eq, x, y):
             e_sum[0] += q[0]
             e_sum[1] += q[1]
     e_sum = csat(tuple(e_sum), 20)
-    a = win.track & 0xF
+    a = settings.track & 0xF
     F = (F[0] + (((e_sum[0] << 8) - F[0]) >> a), F[1] + (((e_sum[1] << 8) - F[1]) >> a))
     fr = (F[0] >> 8, F[1] >> 8)
-    if abs(fr[0]) + abs(fr[1]) >= win.track_threshold:
+    if abs(fr[0]) + abs(fr[1]) >= settings.track_threshold:
         omega = em.signed(int(em.cordic_z(fr[0], fr[1])), 16)
+
     def table(phase):
         c, s = em.trig(rnd(phase, 8) % 1024)
         return int(c), int(s)
@@ -149,15 +150,15 @@ def scalar_beat_check(eq, x, y):
             total[0] += q[0]
             total[1] += q[1]
         total = csat(tuple(total), 20)
-        if abs(total[0]) + abs(total[1]) >= win.track_threshold:
+        if abs(total[0]) + abs(total[1]) >= settings.track_threshold:
             theta[pol] = em.signed(int(em.cordic_z(-total[0], -total[1])), 16)
     errors = []
-    r2 = win.r2 & 0xFFFF
-    level = 4 * (win.dd_level & 0xFF)
+    r2 = settings.r2 & 0xFFFF
+    level = 4 * (settings.dd_level & 0xFF)
     for pol in range(2):
         for n in eq.subset:
             v = p[(pol, n)]
-            if win.dd:
+            if settings.dd:
                 c, s = table((phi0[n] + theta[pol]) % (1 << 18))
                 z = rot(v, c, s)
                 d = (level if z[0] >= 0 else -level, level if z[1] >= 0 else -level)
@@ -166,7 +167,7 @@ def scalar_beat_check(eq, x, y):
             else:
                 power = v[0] ** 2 + v[1] ** 2
                 e = (v[0] * (power - 16 * r2), v[1] * (power - 16 * r2))
-                errors.append(csat(crnd(e, (win.track >> 8) & 0x1F), 8))
+                errors.append(csat(crnd(e, (settings.track >> 8) & 0x1F), 8))
     eq.beat(x, y)
     assert eq.theta == theta
     assert (int(eq.F.real), int(eq.F.imag)) == F
@@ -186,7 +187,7 @@ def test_tracker_and_cma_error_against_scalar_integers():
         x = chan["x"][24 * m:24 * (m + 1)]
         y = chan["y"][24 * m:24 * (m + 1)]
         scalar_beat_check(eq, x, y)
-    assert eq.omega != 0 and eq.win.dd
+    assert eq.omega != 0 and eq.settings.dd
 
 
 # Registers
@@ -269,8 +270,8 @@ def test_pending_span_and_report_beat():
     x, y = random_beat(rng, 12, 60)
     taps = (np.clip(np.floor((update.real + 2048) / 4096), -2048, 2047)
             + 1j * np.clip(np.floor((update.imag + 2048) / 4096), -2048, 2047))
-    xs = np.concatenate((eq.hist_x, x))
-    ys = np.concatenate((eq.hist_y, y))
+    xs = np.concatenate((eq.history_x, x))
+    ys = np.concatenate((eq.history_y, y))
     ox, _ = eq.beat(x, y)
     full = xs[eq.window_index] @ taps[0] + ys[eq.window_index] @ taps[1]
     assert np.array_equal(ox.real, np.clip(np.floor((full.real + 512) / 1024), -128, 127))
@@ -333,17 +334,17 @@ def test_settings_at_window_boundaries_and_auto():
     eq.write(em.ADDR_CTRL, 0x12)
     assert eq.read(em.ADDR_STATUS)[0] & 0x7 == 0x2
     run_beats(eq, rng, 1)
-    assert eq.win.window_log == 7
+    assert eq.settings.window_log == 7
     eq.write(em.ADDR_WINDOW, 2 << 8)
     run_beats(eq, rng, 127)
-    assert eq.window_number == 1 and eq.win.window_log == 7
+    assert eq.window_number == 1 and eq.settings.window_log == 7
     run_beats(eq, rng, 1)
-    assert eq.win.window_log == 6 and not eq.win.dd
+    assert eq.settings.window_log == 6 and not eq.settings.dd
     run_beats(eq, rng, 64)
-    assert eq.win.dd and eq.read(em.ADDR_STATUS)[0] & 0x4
+    assert eq.settings.dd and eq.read(em.ADDR_STATUS)[0] & 0x4
     eq.write(em.ADDR_COMMAND, 1)
     run_beats(eq, rng, 64)
-    assert not eq.win.dd
+    assert not eq.settings.dd
 
 
 def test_reset_returns_everything():
@@ -355,7 +356,7 @@ def test_reset_returns_everything():
     fresh = em.Equalizer(12)
     for addr in list(em.NAMES.values()):
         assert eq.read(addr) == fresh.read(addr)
-    assert np.array_equal(eq.H, fresh.H) and not eq.hist_x.any()
+    assert np.array_equal(eq.H, fresh.H) and not eq.history_x.any()
 
 
 def test_los_holds_the_taps():
@@ -575,7 +576,7 @@ def test_centring_move_lands_at_the_report_beat():
     assert np.array_equal(eq.H, before) and eq.read(em.ADDR_CENTROID) == (0, 0)
     # beat K of the next window: the Y output takes sample 2k - 4 again, not 2k - 6
     x, y = random_beat(rng, 12, 40)
-    previous_y = eq.hist_y.copy()
+    previous_y = eq.history_y.copy()
     _, oy = eq.beat(x, y)
     samples = np.concatenate((previous_y, y))
     assert np.array_equal(oy, samples[2 * np.arange(12) + N - 1 - CENTRE])

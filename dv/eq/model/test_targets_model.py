@@ -21,8 +21,8 @@ LANES = 48  # the targets are those of the full build
 JOBS = int(os.environ.get("CPR_EQ_TARGET_JOBS", "8"))
 MODELS = {"float64": True, "bit-true": False}
 
-# Register settings under which the targets are met. RHO is lowered from its reset value because the
-# lag-one correlations sum one term a pair against powers of two terms a pair, so at 128 they never fire.
+# Register settings under which the targets are met. RHO is lowered from its reset value of 128, which
+# catches only stronger correlations.
 STEP_MU3 = (2 << 24) | (3 << 8) | 3
 SETTINGS = {"STEP": STEP_MU3, "RHO": 32}
 CTRL_CMA = 0x30  # X-Y alignment and row centring on, as after reset
@@ -41,7 +41,7 @@ XY_BOUND_DEG = 3.0
 LINEWIDTH_T = 1e-4
 FREQ_MAX = 1 / 8
 
-# Row centring: channels of their own with DGD up to the specified 0.3 symbol. A move made by a window that
+# Row centring, on separate channels with DGD up to the specified 0.3 symbol. A move made by a window that
 # ends after the acquisition bound counts as a move after convergence.
 CENTRING_SEEDS = range(1000, 1000 + CHANNELS)
 CENTRING_DGD_MAX = 0.3
@@ -89,7 +89,7 @@ def dd_start(eq):
 
 
 def steady_dd(out_x, out_y, chan, eq):
-    """Measure of the DD stretch: the last MEASURE_BEATS beats, or fewer when DD started late, leaving
+    """Measure of the DD stretch over the last MEASURE_BEATS beats, or fewer when DD started late, leaving
     DD_SETTLE_BEATS after the switch. None when fewer than DD_MIN_BEATS remain."""
     start = dd_start(eq)
     total = len(out_x) // LANES
