@@ -1,11 +1,10 @@
 // Butterfly FIR, four complex filters of N taps on 2L outputs
 //
-// We form every complex product in the three-multiply form, (a + jb)(c + jd) = (k1 - k3) + j(k1 + k2) with
-// k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). Stage 1 registers the pre-added taps and samples as a local
-// copy for every product they feed. Stage 2 adds the products of each input polarization into a partial sum
-// of its own, which keeps the adder tree and its carry network short, and stage 3 adds the two halves into
-// the real and imaginary parts. Stage 4 only holds the output, which gives placement a free cycle to carry it
-// to the output unit and the tracker.
+// We form each complex product with three multiplies, (a + jb)(c + jd) = (k1 - k3) + j(k1 + k2) with
+// k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). Stage 1 registers local copies of the pre-added taps and
+// samples, and stage 2 sums the products of each input polarization apart, which keeps the adder trees and
+// their carry networks short. Stage 3 adds the two halves into the real and imaginary parts, and stage 4 only
+// holds the output, which gives placement a free cycle to carry it to the output unit and the tracker.
 module cpr_eq_fir #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT
 ) (
@@ -29,11 +28,11 @@ module cpr_eq_fir #(
   localparam int unsigned Stages = LatencyFir;
   localparam int unsigned Polarizations = 2;
 
-  // Every lane keeps its own tap copy, and its own sample copy for each output polarization, so that each
-  // register bit feeds a single multiply. Synthesis leaves the buffers of a large load to layout, and a
-  // copy that four lanes share puts about a nanosecond of unbuffered slew ahead of the first adder. The
-  // copies hold 133,056 register bits at 48 lanes. All of them load at the same advance, so every lane of
-  // a beat meets the same taps.
+  // Each lane has a tap copy, and a sample copy for each output polarization, so that each register bit
+  // feeds a single multiply. Synthesis leaves the buffers of a large load to layout, and a copy that four
+  // lanes share puts about a nanosecond of unbuffered slew ahead of the first adder. The copies hold 133,056
+  // register bits at 48 lanes. They all load at the same advance, which gives all lanes of a beat the same
+  // taps.
   //
   // Tap k of lane n reads window element 2n + N - 1 - k.
   localparam int unsigned NewestOffset = Taps - 1;
@@ -93,7 +92,7 @@ module cpr_eq_fir #(
   info_t [Stages-1:0] info_q;
 
   tap_set_t tap_d;
-  // Synthesis would merge equal registers, so keep marks each local copy as its own.
+  // Keep the copies apart, because synthesis would merge equal registers.
   (* keep *) tap_set_t [Lanes-1:0] tap_q;
   sample_window_t [Polarizations-1:0] sample_d;
   (* keep *) lane_window_t [Lanes-1:0][Polarizations-1:0][Polarizations-1:0] sample_q;
@@ -210,7 +209,7 @@ module cpr_eq_fir #(
 
   // Assertions
 `ifndef SYNTHESIS
-  // The disable terms read the reset as a plain signal, which Verilator takes for a synchronous use
+  // The disable terms read the reset as a plain signal, which Verilator takes for a synchronous use.
   // verilator lint_off SYNCASYNCNET
   info_t [Stages-1:0] shadow_q;
 

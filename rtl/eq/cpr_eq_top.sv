@@ -1,6 +1,6 @@
 // Alterf-CPR butterfly equalizer
 //
-// Each cycle the equalizer takes one beat of 2 LANES X and 2 LANES Y samples at two samples per symbol,
+// The equalizer takes up to one beat a cycle of 2 LANES X and 2 LANES Y samples at two samples per symbol,
 // filters them with four complex FIRs of TAPS taps and hands LANES symbols per polarization on a fixed
 // Latency cycles later, counting the cycles in which the pipeline advances. Beside the stream, a subset of
 // the outputs drives the carrier tracker, the CMA or DD error and the gradient correlator, and the tap bank

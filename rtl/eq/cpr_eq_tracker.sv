@@ -1,10 +1,11 @@
 // Carrier tracker of the adaptation subset
 //
 // The fourth powers of the subset pairs' differentials are summed, smoothed across beats and turned into ω
-// by a CORDIC, and the phase accumulator and ω give every subset lane its angle. The fourth powers of the
+// by a CORDIC, and the phase accumulator and ω give each subset lane its angle. The fourth powers of the
 // symbols derotated by that angle give each polarization its beat phase θ through a second CORDIC. Each
-// recursion sits in a single stage and moves only on valid beats, so the result depends on beats and not on
-// cycles. Stages count as in cpr_eq_error, from the symbols in stage 1 to the carrier indices in stage 27.
+// recursion sits in a single stage and moves only on valid beats, which makes the result depend on beats
+// rather than cycles. Stages count as in cpr_eq_error, from the symbols in stage 1 to the carrier indices in
+// stage 27.
 module cpr_eq_tracker
   import cpr_eq_pkg::*;
 #(
@@ -401,7 +402,7 @@ module cpr_eq_tracker
   end
 
   // Target of the smoother, shifted beside the sum
-  // Only F's own shift is left to the loop stage.
+  // This leaves only the shift of F to the loop stage.
   always_comb begin
     target.re   = smooth_t'(freq_sum.re) <<< SmoothFrac;
     target.im   = smooth_t'(freq_sum.im) <<< SmoothFrac;
