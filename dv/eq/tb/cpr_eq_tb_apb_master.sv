@@ -29,8 +29,8 @@ module cpr_eq_tb_apb_master #(
     return request;
   endfunction
 
-  // Stepped use. The source calls these between the edges, so each one drives the request for the
-  // rest of the cycle, and the slave samples it at the next rising edge.
+  // Stepped use. The source calls these between the edges. Each drives the request for the rest of the
+  // cycle, and the slave samples it at the next rising edge.
   function automatic void drive_setup(input apb_op_t op);
     apb_req_o = setup_request(op);
   endfunction

@@ -46,7 +46,7 @@ module cpr_eq_tb_cover #(
   logic               gap_stalled;
   logic               apb_held;
 
-  // Windows as the port shows them: G and FREEZE as written, taken at each window's first beat
+  // Windows as the port shows them, with G and FREEZE as written and taken at the first beat of a window
   logic        [ 2:0] glog_q;
   logic               freeze_q;
   int unsigned        window_length;
@@ -119,8 +119,8 @@ module cpr_eq_tb_cover #(
     end
   end
 
-  // Sampled like the properties below, so reset is taken at the clock edge and the beats in
-  // flight at that edge stay visible to reset_mid_traffic
+  // Sampled at the clock edge like the properties below, which keeps the beats in flight at a reset
+  // visible to reset_mid_traffic
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       released <= 0;

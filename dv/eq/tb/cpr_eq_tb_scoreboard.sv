@@ -171,7 +171,7 @@ module cpr_eq_tb_scoreboard #(
     complete_o = all_arrived();
   end
 
-  // Every check works on the values sampled at the edge
+  // Checks on the values sampled at the edge
   always @(posedge clk_i) begin
     if (start_i && !failed_o && segment_length.size() > 0) begin
       if (rst_ni !== 1'b1) begin

@@ -44,14 +44,14 @@ module cpr_eq_tb_stream_source #(
     EndStop
   } segment_end_e;
 
-  // Parsed ahead of the cycle being played: the segment's beats not yet accepted, from beat cur on,
-  // and the accesses not yet started
+  // Beats of the segment not yet accepted, from the current beat on, and accesses not yet started, parsed
+  // ahead of the cycle being played
   beat_item_t   beats        [         $];
   apb_op_t      ops          [         $];
   segment_end_e segment_end;
   int unsigned  end_number;
   int unsigned  parsed;
-  int unsigned  cur;
+  int unsigned  current;
   longint       since_accept;
 
   int unsigned  between_kinds[CycleKinds];
@@ -129,7 +129,7 @@ module cpr_eq_tb_stream_source #(
     op.aim = CycleGap;
     placed = -1;
     aim = "";
-    // A simulator may count a short line as an error, so each form has its own format
+    // One format for each form, because a simulator may count a short line as an error
     if (op.between && op.write) begin
       fields = $sscanf(line, "W %h %h %h %d", op.addr, op.data, op.strb, error);
     end else if (op.between) begin
@@ -219,15 +219,16 @@ module cpr_eq_tb_stream_source #(
     endcase
   endtask
 
-  // Parsed up to the beat after beat cur, so that every access placed before it is known
+  // Parsed up to the beat after the current one, so that the accesses placed before it are known
   task automatic fill();
     while (beats.size() < 2 && segment_end == EndNone) parse_line();
   endtask
 
   // Stream and register port, one cycle at a time. Each cycle is decided at the falling edge, when
   // in_ready_o and the sink's out_ready_i of the cycle have settled, and driven until the next one.
-  // Beat cur is held back only while an access placed before it is outstanding, so every access
-  // completes after the acceptance of the beat before its own and no later than that of its own.
+  // The current beat is held back only while an access placed before it is outstanding. An access then
+  // completes after the acceptance of the previous beat and no later than that of the beat it is placed
+  // before.
   task automatic play_segment();
     longint      now;
     longint      due;
@@ -261,12 +262,12 @@ module cpr_eq_tb_stream_source #(
       setup = 1'b0;
       if (completing) u_apb.drive_access();
 
-      // Beat cur
+      // Current beat
       present = 1'b0;
       if (beats.size() > 0 && now >= due) begin
-        blocked = ops.size() > 0 && ops[0].placed <= cur;
+        blocked = ops.size() > 0 && ops[0].placed <= current;
         blocked_between = blocked && ops[0].between;
-        if (completing && flight.placed <= cur && (flight.between || flight.aim == CycleGap)) begin
+        if (completing && flight.placed <= current && (flight.between || flight.aim == CycleGap)) begin
           blocked = 1'b1;
           blocked_between |= flight.between;
         end
@@ -291,8 +292,8 @@ module cpr_eq_tb_stream_source #(
       // starts in the cycle after the acceptance of the beat before it, as soon as it can.
       if (!completing && ops.size() > 0) begin
         head = ops[0];
-        if (head.placed <= cur || (head.placed == cur + 1 && accept_now && !head.between)) begin
-          ahead = head.placed - cur;
+        if (head.placed <= current || (head.placed == current + 1 && accept_now && !head.between)) begin
+          ahead = head.placed - current;
           has_beat = beats.size() > ahead;
           due_ahead = ahead == 0 ? due : now + 1 + longint'(has_beat ? beats[ahead].idle : 0);
           later = 0;
@@ -330,11 +331,11 @@ module cpr_eq_tb_stream_source #(
         end
         message = u_apb.check_response(flight);
         if (message != "") fail($sformatf("stim.txt line %0d: %s", flight.line, message));
-        if (flight.placed != cur) begin
+        if (flight.placed != current) begin
           fail($sformatf(
                "stim.txt line %0d: completed after %0d beats of the segment, placed before beat %0d",
                flight.line,
-               cur,
+               current,
                flight.placed
                ));
         end
@@ -342,7 +343,7 @@ module cpr_eq_tb_stream_source #(
       end
       if (accept_now) begin
         accepted_o++;
-        cur++;
+        current++;
         void'(beats.pop_front());
         fill();
         last_accept = now - 1;
@@ -398,12 +399,12 @@ module cpr_eq_tb_stream_source #(
     end
     if (with_access) count(op, CycleAccept);
     void'(beats.pop_front());
-    cur = 1;
+    current = 1;
     fill();
   endtask
 
-  // A reset or the end with no beat since the reset before: the access before E is held through
-  // the synchronizer, and those before X wait until it has passed
+  // Reset or end with no beat since the last reset. The access before E is held through the
+  // synchronizer, and those before X wait until it has passed.
   task automatic play_without_beat_after_reset();
     bit first;
     apb_op_t op;
@@ -470,7 +471,7 @@ module cpr_eq_tb_stream_source #(
     forever begin
       segment_end = EndNone;
       parsed = 0;
-      cur = 0;
+      current = 0;
       fill();
       if (after_reset) begin
         if (beats.size() > 0) play_beat_after_reset();

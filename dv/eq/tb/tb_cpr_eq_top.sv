@@ -335,8 +335,8 @@ module tb_cpr_eq_top;
   ))
   else finish(1'b0, "PSLVERR unknown at the end of an access");
 
-  // The source aims register accesses at stall cycles by this rule. A stopped pipeline held two
-  // beats in its output buffer, so with no delivery it stops again in the next cycle.
+  // A stopped pipeline held two beats in its output buffer and, without a delivery, stops again in the
+  // next cycle. The source relies on this to aim register accesses at stall cycles.
   stall_kept_without_delivery :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       !in_ready && out_valid && !out_ready |=> !in_ready)
@@ -346,7 +346,7 @@ module tb_cpr_eq_top;
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) out_valid |-> !$isunknown(out_beat))
   else finish(1'b0, "out_beat_o unknown while valid");
 
-  // Watchdog: waiting is counted while a beat, a register access or a delivery is outstanding
+  // Watchdog, counting while a beat, a register access or a delivery is outstanding
   always @(posedge clk) begin
     if (started) begin
       bit accept;
