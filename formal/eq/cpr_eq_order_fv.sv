@@ -1,11 +1,4 @@
-// Stream skeleton of the equalizer: its ingress, an enabled delay standing in for the FIR and its output unit
-//
-// Two beats picked freely among the accepted ones carry marks in every sample, the first beat in bit 0 and
-// a later one in bit 1 of the real parts, and the imaginary parts hold each sample's index. We check that
-// the marked beats come out exactly once, in order and with their lanes in place, that the first is shown
-// after exactly the pipeline's latency in advancing cycles, and that the beat after it reads its history.
-// Since the two beats are free, this covers the order of every pair, so nothing is lost, duplicated or
-// reordered, and no counting invariant is needed for the proof.
+// Stream skeleton of the equalizer, with its ingress, a delay standing in for the FIR and its output unit
 `include "cpr_typedef.svh"
 `include "cpr_eq_typedef.svh"
 
@@ -100,6 +93,10 @@ module cpr_eq_order_fv #(
   logic [WaitWidth-1:0] first_wait_q;
 
   // Source
+  // Two beats picked freely among the accepted ones carry marks in the real parts of their samples, the
+  // first in bit 0 and a later one in bit 1, and the imaginary parts hold the sample index. Because the two
+  // beats are free, the checks on them cover the order of any pair, and the proof needs no counting
+  // invariant.
   assign accept = in_valid_i && in_ready_o;
   assign take_first = accept && pick_first_i && !first_sent_q;
   assign take_second = accept && pick_second_i && first_sent_q && !second_sent_q;
@@ -200,8 +197,8 @@ module cpr_eq_order_fv #(
 
   assign deliver = out_valid_o && out_ready_i;
 
-  // Shown beat: every lane in place with the beat's own marks, and Y lane 0 with the history, which is
-  // zero for the first beat after reset
+  // Shown beat, with its marks in each lane and the history in Y lane 0, which is zero for the first beat
+  // after reset
   assign shown_marks = out_beat.x[0].re[1:0];
   assign history_marks = out_beat.y[0].re[1:0];
 

@@ -175,8 +175,8 @@ module cpr_eq_taps_fv #(
     end
   end
 
-  // The correlator's results, for the move count only: one result of an adapting window a pending span,
-  // inside the span, and formed before the report beat
+  // Results as the correlator gives them, for the move count only. An adapting window gives one result in
+  // its pending span, and the result is formed before the report beat.
   always_comb begin
     if (rst_ni) begin
       e_result_in_span : assume (!adapt_result || (pending && !span_result_q));

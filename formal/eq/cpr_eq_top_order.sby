@@ -7,9 +7,9 @@ cover data
 [options]
 prove: mode prove
 bmc: mode bmc
-# Depth 20: 4 cycles of reset and release, the latency of 7, the 2 entries of the output buffer and 7 of
-# gaps, stalls and further resets. That fills the pipeline and the buffer with beats and bubbles in any
-# order and stalls with a marked beat in any stage. Longer traffic rests on the unbounded proof of
+# A depth of 20 covers 4 cycles of reset and release, the latency of 7, the 2 entries of the output buffer
+# and 7 of gaps, stalls and further resets. That fills the pipeline and the buffer with beats and bubbles in
+# any order and stalls with a marked beat in any stage. Longer traffic rests on the unbounded proof of
 # cpr_eq_order. At most 16 beats are accepted, fewer than the 64 of the shortest window, so no update is
 # applied and the tap bank keeps the centre spike that the cut below puts into the FIR. Each step past 16
 # takes about twice as long as the one before.
@@ -26,7 +26,7 @@ cover: smtbmc yices
 [script]
 read_slang -DSYNTHESIS -DFORMAL --no-implicit-memories -F rtl/eq/cpr_eq_layout.f -F formal/eq/fv.f --top cpr_eq_top_order_fv
 prep -top cpr_eq_top_order_fv
-# The prover takes no cover points, and the second one reads the symbols
+# The prover takes no cover points, and the p_data_ checks read the symbols
 control: delete t:$check n:p_data_* n:c_* %u %i
 flatten
 # The FIR's tap copies are loaded from the tap bank at every advance. Within the bound the bank holds the

@@ -37,8 +37,7 @@ module cpr_eq_top_order_fv
   // Rising clock edges from the release of rst_ni to the first cycle that may accept
   localparam int unsigned ReleaseEdges = 3;
 
-  // The FIR's local tap copies, one a lane, with the centre spike, in its own layout of real part,
-  // difference and sum
+  // Centre spike in the FIR's tap copies, one a lane, each tap laid out as real part, difference and sum
   localparam int unsigned GaussWidth = TapWidth + 2 * (TapWidth + 1);
   localparam int unsigned FirCopies = Lanes;
   localparam int unsigned SpikeWidth = FirCopies * Filters * Taps * GaussWidth;
@@ -111,8 +110,8 @@ module cpr_eq_top_order_fv
 
   assign pready_o = apb_resp.pready;
 
-  // Two beats picked freely among the accepted ones carry marks in the real parts of all their samples,
-  // and the imaginary parts hold each sample's index
+  // Two beats picked freely among the accepted ones carry marks in the real parts of their samples, and
+  // the imaginary parts hold the sample index
   assign take_first = accept && pick_first_i && !first_sent_q;
   assign take_second = accept && pick_second_i && first_sent_q && !second_sent_q;
   assign marks = {take_second, take_first};

@@ -149,8 +149,8 @@ module tb_cpr_eq_fv;
     end
   end
 
-  // The stand-in for the FIR's tap copies in the bounded proof: the copies hold the spike whenever a beat
-  // is in the FIR's first stage and the taps are frozen
+  // Stand-in of the bounded proof for the FIR's tap copies. The copies must hold the spike whenever a beat
+  // is in the first FIR stage and the taps are frozen.
   always @(posedge clk) begin
     if (top_rst_n && frozen && u_top_order.u_top.u_top.u_fir.info_q[0].valid) begin
       spike_checks <= spike_checks + 1;
@@ -161,7 +161,7 @@ module tb_cpr_eq_fv;
     end
   end
 
-  // APB master of the top: after each reset it freezes the taps, and then it only reads. Accesses are held
+  // APB master of the top, which freezes the taps after each reset and then only reads. Accesses are held
   // until PREADY, as APB4 requires.
   logic apb_done = 1'b0;
 
@@ -191,8 +191,8 @@ module tb_cpr_eq_fv;
     end
   end
 
-  // Tap bank inputs as the correlator and the registers drive them: one result a window, 45 to 47 advancing
-  // cycles after its last beat as the pipeline delivers it, and tap writes only outside a pending span
+  // Tap bank inputs as the correlator and the registers drive them, with one result a window, 45 to 47
+  // advancing cycles after its last beat as in the pipeline, and tap writes only outside a pending span
   localparam int unsigned ResultDelay = LatencyIngress + LatencyFir + LatencyError + LatencyGrad;
 
   logic result_owed = 1'b0;
