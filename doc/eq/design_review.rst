@@ -3,7 +3,7 @@ Equalizer design review
 
 The plan of the equalizer was reviewed before any design work by reviewers who had no part in it and who had
 only the requirements and the plan. Its five faults (E1 to E5) were fixed in the plan. The detailed design,
-with its arithmetic, window timing and register rules, then had a review of its own before its RTL, again by
+with its arithmetic, window timing and register rules, then had a separate review before its RTL, again by
 a reviewer who had only the requirements and the design documents. For every failing case the design was
 changed unless the table gives the reason for none, and the last column names the test or run that covers
 it.
@@ -109,8 +109,8 @@ Review of the detailed design
      - A Y row equal to the X row shifted by four taps (two symbols) still fits the taps, and lags of two
        symbols are not correlated, so that degeneracy goes unseen.
      - medium
-     - None. The specification names lags -1, 0 and +1, and the subset pairs give exactly those. The
-       acquisition target checks every end state of 100 random channels for degeneracy.
+     - None. The specification names lags -1, 0 and +1, and the subset pairs give those three. The
+       acquisition target checks the end states of 100 random channels for degeneracy.
      - The model's acquisition test (``test_targets_model``).
    * - R6
      - The X-Y turn at XY_SHIFT = 0 and G = 64 is unstable. The turn lands 56 beats into the next window, and
@@ -124,7 +124,7 @@ Review of the detailed design
      - low
      - None in the arithmetic. The tracker is specified for outputs of up to 64 LSB per axis, and the R2 and DD
        levels are chosen in that range.
-     - Design document, section "Frequency".
+     - "Butterfly equalizer design", section "Frequency".
    * - R8
      - The fourth power's first product needs 21 bits, not 20 (v = (-512, -512) gives 2^19).
      - low
@@ -150,26 +150,27 @@ Review of the detailed design
      - The symbol offset of two holds only for 11 taps.
      - low
      - The offset is stated as (N - 3) / 4 symbols.
-     - Design document, section "Butterfly FIR".
+     - "Butterfly equalizer design", section "Butterfly FIR".
    * - R13
      - A 16-bit window count saturates after 11.7 ms at G = 64.
      - low
      - ``WINDOW_COUNT`` is 32 bits and wraps.
      - ``register_map``.
 
-The reviewer also worked the latency budget against K (53 advancing cycles of 56), the pending span across
-stalls and long pauses, every width of the arithmetic apart from the two above, the CMA and DD gradient signs,
-the X-Y turn's sign, the θ convention and the frequency estimate's sign and range, and found them sound. The
-reviewer did not simulate the accuracy, acquisition or tracking targets.
+The reviewer also worked the latency budget against K (53 advancing cycles of 56, one fewer than with row
+centring), the pending span across stalls and long pauses, every width of the arithmetic apart from the two
+above, the CMA and DD gradient signs, the sign of the X-Y turn, the θ convention and the sign and range of the
+frequency estimate, and found them sound. The reviewer did not simulate the accuracy, acquisition or tracking
+targets.
 
 Row-centring review
 -------------------
 
 Row centring moves whole rows of taps by one symbol, so that CMA cannot leave the X and Y outputs a symbol
 or more apart. Its detailed design was reviewed before its RTL by a reviewer who had only the requirements,
-the equalizer's plan and the two design documents, and who worked the cases by hand and ran the rule alone
-in a short script of its own. The plan's own review had already found C2 (below). Each later finding
-changed the design documents as the table says.
+the plan of the equalizer and the two design documents, and who worked the cases by hand and ran the rule
+alone in a short script. The review of the plan had already found C2 (below). Each later finding changed the
+design documents as the table says.
 
 .. list-table::
    :header-rows: 1
@@ -210,8 +211,8 @@ changed the design documents as the table says.
      - The correlator and the tap bank decide window j after the first beat of window j + 1 has reached
        them, so a setting loaded from that beat could steer window j's decision.
      - medium
-     - Every decision of a window uses the window's own settings, which travel with its result (stated in
-       the interface's "Requests that meet").
+     - Each decision of a window uses the settings of that window, which travel with its result (stated in
+       "Butterfly equalizer interface", section "Requests that meet").
      - Settings writes in the last beats of a window in the accesses-during-traffic cases.
    * - R17
      - The two documents disagreed on whether the window after a replaced move is tested for degeneracy.
@@ -270,7 +271,7 @@ before its RTL and found R22 to R25.
      - The design's stage table of the centroid unit still described the raw measure read one position a
        cycle.
      - medium
-     - The unit reads five positions a cycle and forms the smoothed taps in a stage of their own, and the
+     - The unit reads five positions a cycle and forms the smoothed taps in a separate stage, and the
        table follows it.
      - The tap bank's unit testbench, spikes at every position and full-scale rows.
    * - R23
@@ -282,7 +283,7 @@ before its RTL and found R22 to R25.
      - The tap bank's unit testbench, a row and its negation.
    * - R24
      - The margin argument assumed the ideal measure. A move changes a smoothed centroid by 1.66 to 2.36
-       taps rather than exactly two, and aligned pairs read up to 0.63 tap apart at 0.3 symbol of group
+       taps rather than two, and aligned pairs read up to 0.63 tap apart at 0.3 symbol of group
        delay.
      - low
      - ``test_row_centring`` reports the largest aligned distance, the smallest skewed one and the change of

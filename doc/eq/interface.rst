@@ -4,10 +4,9 @@ Butterfly equalizer interface
 The equalizer takes the sample stream of one subcarrier at two samples per symbol, 96 X and 96 Y samples a
 beat, and hands on 48 X and 48 Y symbols a beat at one sample per symbol, a fixed number of cycles later. It
 adapts its four complex filters itself, by the constant-modulus algorithm (CMA) or decision-directed (DD),
-and software sets it up, reads its monitors and reads or writes its taps over a 32-bit APB4 port. What
-follows is what a testbench sees at these ports. The output values are defined bit for bit in the design
-document (section "Arithmetic"), and a bit-true model of that section gives the expected output of every
-test.
+and software sets it up, reads its monitors and reads or writes its taps over a 32-bit APB4 port. The output
+values are defined bit for bit in "Butterfly equalizer design" (section "Arithmetic"), and a bit-true model of
+that section gives the expected output of each test.
 
 Ports
 -----
@@ -64,9 +63,8 @@ Samples are numbered in the order they were accepted, so sample s of beat m is s
 polarization, where L is the number of lanes. Cycles without an accepted beat carry no sample. Before the
 first beat after reset every sample counts as zero, which is the history that the first beat's early lanes
 see. Output lane n of beat m is symbol Lm + n - 2, because the centre tap of lane n falls on sample
-2(Lm + n) - 4 (see the design document, section "Butterfly FIR", which gives the offset for other N). With
-the centre spike loaded and noise-free input, lane n of output beat m therefore equals sample 2(Lm + n) - 4
-exactly.
+2(Lm + n) - 4 ("Butterfly equalizer design", section "Butterfly FIR", gives the offset for other N). With the
+centre spike loaded, lane n of output beat m therefore equals that sample.
 
 Stream protocol
 ---------------
@@ -88,10 +86,10 @@ The equalizer is one pipeline that advances as a whole, and a cycle without an a
 down it. A beat accepted in cycle t is presented on ``out_valid_o`` in cycle t + 7, counting only cycles in
 which the pipeline advanced (``cpr_eq_pkg::Latency``, within the specification's limit of 12).
 
-The output stage is a two-entry buffer. The pipeline stops in a cycle exactly when the buffer held two beats
-at the end of the previous cycle, and nothing else stops it. ``in_ready_o`` is high exactly in the cycles in
-which the pipeline advances. A low ``out_ready_i`` with an empty or half-full buffer costs nothing. Gaps and
-stalls lose, duplicate or reorder nothing.
+The output stage is a two-entry buffer. The pipeline stops in a cycle if, and only if, the buffer held two
+beats at the end of the previous cycle. ``in_ready_o`` is high in the cycles in which the pipeline advances and
+low in the others. A low ``out_ready_i`` with an empty or half-full buffer costs nothing. Gaps and stalls lose,
+duplicate or reorder nothing.
 
 Accumulation windows
 --------------------
@@ -104,10 +102,10 @@ Settings
 ~~~~~~~~
 
 The settings are the fields of ``CTRL``, ``R2``, ``DD_LEVEL``, ``STEP``, ``WINDOW``, ``TRACK``, ``RING``,
-``LOS``, ``FLOOR``, ``RHO`` and ``CENTRE``. A window works under the register values as they stand when its first beat is
-accepted, and a write that completes in the cycle of that acceptance counts as made before it. While no beat
-has been accepted since reset, a write takes effect at once. Every beat of a window therefore passes through
-the filters, the tracker, the error and the correlator under one set of settings.
+``LOS``, ``FLOOR``, ``RHO`` and ``CENTRE``. A window works under the register values as they stand when its
+first beat is accepted, and a write that completes in the cycle of that acceptance counts as made before it.
+While no beat has been accepted since reset, a write takes effect at once. All beats of a window therefore pass
+through the filters, the tracker, the error and the correlator under one set of settings.
 
 Modes
 ~~~~~
@@ -117,9 +115,8 @@ first ``WINDOW.AUTO`` windows that are not frozen use CMA and the rest DD. The c
 at a window that starts in AUTO after a window that did not, and at the first window that starts after a
 restart event. A restart event is a ``COMMAND.TAP_RESET`` write, or the report beat of a window that reloaded
 the centre spike, reinitialized the Y row or was a loss of signal. The report beat of window j falls inside
-window j + 1, so such a window restarts the count from window j + 2 on, whatever the gaps. ``MODE`` = 3 acts
-as DD. The tracker runs in every mode, so that it has
-settled when DD starts.
+window j + 1, so such a window restarts the count from window j + 2 on, whatever the gaps. The tracker runs
+in all modes, so that it has settled when DD starts.
 
 ``CTRL.FREEZE`` holds the taps. A frozen window forms no update, its gradient is discarded and it starts no
 pending span, while its monitors are reported as usual.
@@ -128,11 +125,12 @@ Tap updates
 ~~~~~~~~~~~
 
 At the end of a window that is not frozen an update is formed from the window's gradient and the taps, as
-the design document describes. It is applied to the tap set at the acceptance of the window's *report beat*,
-which is beat K of the next window (K = ``k_update`` = 56, counting the first beat of the next window as
-beat 0), so the first beat filtered with the new taps is that report beat. Because G > K, at most one update
-is pending. The span from the acceptance of a window's last beat to the acceptance of its report beat is the
-window's *pending span*, shown by ``STATUS.PENDING``. If the stream pauses inside it, the update waits.
+"Butterfly equalizer design" describes in section "Update". It is applied to the tap set at the acceptance of
+the window's *report beat*, which is beat K of the next window (K = ``k_update`` = 56, counting the first beat
+of the next window as beat 0), so the first beat filtered with the new taps is that report beat. Because
+G > K, at most one update is pending. The span from the acceptance of a window's last beat to the acceptance
+of its report beat is the window's *pending span*, shown by ``STATUS.PENDING``. If the stream pauses inside
+it, the update waits.
 
 Every window has a report beat, frozen or not. The window's monitors (``ERROR_POWER``, ``OMEGA``,
 ``STATUS.LOS``, the counters and ``WINDOW_COUNT``) change at its acceptance.
@@ -143,8 +141,8 @@ Taps
 The equalizer keeps 4N tap accumulators, each a 24-bit signed real and imaginary part with unity at 2^22.
 The FIR uses the rounded top bits of each, so the tap set that filters a beat is the one in the accumulators
 when that beat is accepted, including a change made in the same cycle. A change made while that beat waits in
-a stall reaches only the beats accepted after it. After reset and after a tap reset the
-accumulators hold the centre spike, with h_XX(c) = h_YY(c) = 2^22 for c = (N - 1) / 2 and every other tap 0.
+a stall reaches only the beats accepted after it. After reset and after a tap reset the accumulators hold the
+centre spike, with h_XX(c) = h_YY(c) = 2^22 for c = (N - 1) / 2 and all other taps 0.
 
 Software reaches the accumulators through ``TAP_INDEX``, ``TAP_RE`` and ``TAP_IM``. Tap index f N + k
 selects tap k of filter f, where f is 0 for XX, 1 for XY, 2 for YX and 3 for YY. Filter XY takes the Y input
@@ -166,9 +164,9 @@ X and Y outputs on the same symbol. Each window that is not frozen therefore mea
 of the X row (filters XX and XY) and of the Y row (filters YX and YY) on the taps as they stand after the
 window's last beat is accepted, which are the taps that its update starts from. The taps are smoothed by a
 short binomial filter first, so that the part of the taps outside the signal band, which adaptation does not
-move, does not pull the centroids towards the centre tap. When ``CTRL.CENTRE`` is set
-and the window's update steps the taps (it is not a loss of signal, a reload or a reinitialization), the
-update also moves whole rows by two taps, which is one symbol:
+move, does not pull the centroids towards the centre tap. When ``CTRL.CENTRE`` is set and the window's update
+steps the taps (it is not a loss of signal, a reload or a reinitialization), the update also moves whole rows
+by two taps, which is one symbol:
 
 * If the X row's centroid lies more than ``CENTRE.TC`` from the centre tap, both rows move two taps towards
   the centre, so both outputs move by one symbol together.
@@ -180,18 +178,19 @@ the report beat with the rest. At most one move is made a window, and a move of 
 report beat of a window that moved a row counts it in ``SHIFT_COUNT``, and the next window is not tested for
 degeneracy, as after a reinitialization. Both hold also when a ``TAP_RESET`` in the pending span replaced the
 update. A move is not a restart event of AUTO. ``CENTROID`` shows both centroids of the last reported window
-that was not frozen. The design document (section "Row centring") gives the measurement bit for bit.
+that was not frozen. "Butterfly equalizer design" gives the measurement bit for bit in section "Row
+centring".
 
 The rule is specified for a differential group delay of up to 0.3 symbol, which is 0.6 tap. Correctly aligned
 rows have centroids about the group delay apart, and rows a symbol apart come no closer than about two taps
 less the group delay, so ``CENTRE.TD`` of one tap leaves about 0.4 tap of margin each way (the model's
-figures are in the design document, section "Row centring"). The X row's centroid can sit
-anywhere within a symbol of the centre, because it follows the channel's delay. Near half a symbol it sits
-near one tap off centre, and a rotation sweeps it by up to the group delay. ``CENTRE.TC`` is therefore 1.5
-taps after reset. A move then lands at least half a tap inside the limit on the other side, so a sweep of
-0.6 tap cannot move the rows back. A row may sit up to 1.5 taps (three quarters of a symbol) off centre,
-which leaves the outer taps on that side for residual dispersion. Values of ``TC`` and ``TD`` below one tap act
-as one tap, because a smaller limit would move a row back and forth in every window.
+figures are in "Butterfly equalizer design", section "Row centring"). The X row's centroid can sit anywhere
+within a symbol of the centre, because it follows the channel's delay. Near half a symbol it sits near one tap
+off centre, and a rotation sweeps it by up to the group delay. ``CENTRE.TC`` is therefore 1.5 taps after
+reset. A move then lands at least half a tap inside the limit on the other side, and a sweep of 0.6 tap cannot
+move the rows back. A row may sit up to 1.5 taps (three quarters of a symbol) off centre, which leaves the
+outer taps on that side for residual dispersion. Both limits have a floor of one tap (see "Fields"), because a
+smaller limit would move a row back and forth in each window.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -305,9 +304,10 @@ Register             Bits    Field             Reset    Description
                                                         values below 4 act as 4
 ``CENTRE``           13:8    TD                4        limit of the Y row's centroid from the X row's, quarter
                                                         taps, values below 4 act as 4
-``TAP_INDEX``        6:0     INDEX             0        f N + k; an index of 4N or more makes ``TAP_RE`` and
+``TAP_INDEX``        6:0     INDEX             0        f N + k. An index of 4N or more makes ``TAP_RE`` and
                                                         ``TAP_IM`` answer ``PSLVERR``
-``TAP_RE``           31:0    VALUE             \-       reads the 24-bit part sign-extended; a write takes bits 23:0
+``TAP_RE``           31:0    VALUE             \-       reads the 24-bit part sign-extended, and a write takes bits
+                                                        23:0
 ``TAP_IM``           31:0    VALUE             \-       as ``TAP_RE``
 ``STATUS``           1:0     MODE              0        ``CTRL.MODE`` of the window in progress
 ``STATUS``           2       DD                0        the window in progress uses the DD error
