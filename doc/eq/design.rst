@@ -116,21 +116,26 @@ N = 11 or 15, whose centroid quotients have 11 bits.
 =================== ====================================================================================
 Cycle               Work
 =================== ====================================================================================
-1 to N              tap position k = cycle - 1 of all four filters read, q = T >>> 4 squared
-2 to N + 1          e_r(k), the sum of a row's four squares
-3 to N + 2          (k - c) e_r(k)
-4 to N + 3          E_r and M_r summed
-N + 4               M_Y E_X, M_X E_Y and E_X E_Y by 5-bit quarters of the second factor, ``|M_X|``, and
+1 to N              tap positions k - 2 to k + 2 of all four filters read, with k = cycle - 1 and zeros
+                    outside the filter, and g(k) formed for every part
+2 to N + 1          q = trunc(g / 256), squared
+3 to N + 2          e_r(k), the sum of a row's four squares
+4 to N + 3          (k - c) e_r(k)
+5 to N + 4          E_r and M_r summed
+N + 5               M_Y E_X, M_X E_Y and E_X E_Y by 5-bit quarters of the second factor, ``|M_X|``, and
                     both dividers loaded with 256 ``|M_r|`` and E_r
-N + 5 to N + 8      the quarters' products added in pairs, then whole, then D_c, then ``|D_c|``
-N + 5 to N + 15     one quotient bit a cycle
-N + 16              the sign, and 0 for a row without energy, give X_c and Y_c
+N + 6 to N + 9      the quarters' products added in pairs, then whole, then D_c, then ``|D_c|``
+N + 6 to N + 16     one quotient bit a cycle
+N + 17              the sign, and 0 for a row without energy, give X_c and Y_c
 =================== ====================================================================================
 
-The results hold from cycle N + 17 (28 for N = 11) until the next start. The window's result reaches the tap
-bank no sooner than 45 cycles after the last beat, because ingress, the FIR, the error unit and the correlator
-take 45 advancing cycles and an advancing cycle is never shorter than a clock cycle. An assertion checks that
-the measurement is complete in every forming stage.
+The smoothing reads five positions at once through five tap multiplexers rather than a sliding window, so the
+walk needs no fill cycles. The division towards zero is the floor plus one for a negative g with a nonzero
+fraction, which keeps it to an 8-bit increment in front of the square. The results hold from cycle N + 18 (29
+for N = 11) until the next start. The window's result reaches the tap bank no sooner than 45 cycles after the
+last beat, because ingress, the FIR, the error unit and the correlator take 45 advancing cycles and an
+advancing cycle is never shorter than a clock cycle. An assertion checks that the measurement is complete in
+every forming stage.
 
 Arithmetic
 ----------

@@ -1,10 +1,12 @@
 // Row-centring measurement of the tap bank
 //
-// A start, at the acceptance of the last beat of a window that adapts, reads the FIR taps one position a
-// cycle and sums the energy E and the moment M of both rows over four stages (read and square, the energy of
-// the position, its weight, the sums). The products of the centroid difference then take five stages, with
-// E in quarters, and both centroid readbacks a restoring division of one quotient bit a cycle, in parallel. The
-// results hold from done until the next start, which the tap bank only gives after the window's report beat.
+// A start, at the acceptance of the last beat of a window that adapts, walks the FIR taps one position a
+// cycle. Each position also reads the two positions on either side, zero past the ends, and smooths every
+// part by 1 4 6 4 1. The energy E and the moment M of both rows are then summed over five stages (smoothing,
+// division by 256 towards zero and square, the energy of the position, its weight, the sums). The products
+// of the centroid difference take five stages more, with E in quarters, and both centroid readbacks a
+// restoring division of one quotient bit a cycle, in parallel. The results hold from done until the next
+// start, which the tap bank only gives after the window's report beat.
 module cpr_eq_centroid #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT
 ) (
@@ -26,8 +28,9 @@ module cpr_eq_centroid #(
   localparam int unsigned CrossYX = 0;  // M_Y E_X
   localparam int unsigned CrossXY = 1;  // M_X E_Y
   localparam int unsigned Parts = 4;  // re and im of the row's two filters
-  localparam int unsigned QuantWidth = TapWidth - CentreQuantShift;
-  localparam int unsigned SquareWidth = 2 * QuantWidth - 1;
+  localparam int unsigned KernelTaps = 5;
+  localparam int unsigned KernelHalf = KernelTaps / 2;
+  localparam int unsigned SquareWidth = 2 * CentreQuantWidth - 1;
   localparam int unsigned PositionWidth = SquareWidth + 2;  // e_r(k), up to 2^16
   localparam int unsigned WeightWidth = $clog2(Centre + 1) + 1;
   localparam int unsigned WeightedWidth = PositionWidth + WeightWidth;
@@ -48,7 +51,7 @@ module cpr_eq_centroid #(
   localparam int unsigned RemainderWidth = DividendWidth + 1;
 
   // Schedule, in cycles counted from the one after the start
-  localparam int unsigned SumFirst = 3;
+  localparam int unsigned SumFirst = 4;
   localparam int unsigned Summed = Taps + SumFirst;
   localparam int unsigned DiffReady = Summed + 5;
   localparam int unsigned DivideLast = Summed + QuotientWidth;
@@ -57,7 +60,9 @@ module cpr_eq_centroid #(
   localparam int unsigned SequenceWidth = $clog2(Finish + 1);
 
   typedef logic [SequenceWidth-1:0] count_t;
-  typedef logic signed [QuantWidth-1:0] quant_t;
+  typedef logic signed [CentreSmoothWidth-1:0] smooth_t;
+  typedef tap_t [KernelTaps-1:0] kernel_t;
+  typedef logic signed [CentreQuantWidth-1:0] quant_t;
   typedef logic [SquareWidth-1:0] square_t;
   typedef logic [PositionWidth-1:0] position_t;
   typedef logic signed [WeightWidth-1:0] weight_t;
@@ -89,17 +94,33 @@ module cpr_eq_centroid #(
     logic zero;
   } divide_t;
 
-  function automatic square_t square_of(tap_t value);
-    quant_t quant;
+  // g = T(k - 2) + 4 T(k - 1) + 6 T(k) + 4 T(k + 1) + T(k + 2)
+  function automatic smooth_t smooth_of(kernel_t part);
+    smooth_t outer;
+    smooth_t inner;
+    smooth_t middle;
+    outer  = smooth_t'(part[0]) + smooth_t'(part[4]);
+    inner  = smooth_t'(part[1]) + smooth_t'(part[3]);
+    middle = smooth_t'(part[2]);
+    return outer + (inner <<< 2) + (middle <<< 2) + (middle <<< 1);
+  endfunction
+
+  // The floor, plus one for a negative g with a fraction, divides by 256 towards zero
+  function automatic quant_t quant_of(smooth_t value);
+    logic round_up;
+    round_up = value[CentreSmoothWidth-1] && (value[CentreQuantShift-1:0] != '0);
+    return quant_t'(value >>> CentreQuantShift) + quant_t'({1'b0, round_up});
+  endfunction
+
+  function automatic square_t square_of(smooth_t value);
     logic signed [SquareWidth:0] wide;
-    quant = quant_t'(value >>> CentreQuantShift);
-    wide  = (SquareWidth + 1)'(quant);
+    wide = (SquareWidth + 1)'(quant_of(value));
     return square_t'(wide * wide);
   endfunction
 
   // Distance from the centre of the position that the weighing stage holds
   function automatic weight_t weight_of(count_t count);
-    return weight_t'(int'(count) - int'(Centre) - 2);
+    return weight_t'(int'(count) - int'(Centre) - int'(SumFirst) + 1);
   endfunction
 
   function automatic moment_parts_t moment_parts_of(moment_t moment, energy_t energy);
@@ -179,7 +200,8 @@ module cpr_eq_centroid #(
   logic done_q;
   count_t count_q;
 
-  cplx_tap_t [Filters-1:0] column;
+  kernel_t [Rows-1:0][Parts-1:0] kernel;
+  smooth_t [Rows-1:0][Parts-1:0] smooth_q;
   square_t [Rows-1:0][Parts-1:0] square_q;
   position_t [Rows-1:0] position_q;
   position_t [Rows-1:0] weighed_energy_q;
@@ -218,22 +240,42 @@ module cpr_eq_centroid #(
 
   assign done_o = done_q;
 
-  // Tap position count_q, read and squared
+  // Tap positions count_q - 2 to count_q + 2, zero outside the filter
   always_comb begin
-    column = '0;
-    for (int tap = 0; tap < int'(Taps); tap++) begin
-      for (int filter = 0; filter < int'(Filters); filter++) begin
-        column[filter] |= (count_q == count_t'(tap)) ? taps_i[filter][tap] : '0;
+    kernel = '0;
+    for (int offset = 0; offset < int'(KernelTaps); offset++) begin
+      for (int tap = 0; tap < int'(Taps); tap++) begin
+        if (tap + int'(KernelHalf) >= offset) begin
+          for (int row = 0; row < int'(Rows); row++) begin
+            for (int filter = 0; filter < 2; filter++) begin
+              kernel[row][2*filter][offset] |=
+                  (count_q == count_t'(tap + int'(KernelHalf) - offset)) ? taps_i[2*row+filter][tap].re : '0;
+              kernel[row][2*filter+1][offset] |=
+                  (count_q == count_t'(tap + int'(KernelHalf) - offset)) ? taps_i[2*row+filter][tap].im : '0;
+            end
+          end
+        end
       end
     end
   end
 
+  // Smoothing of position count_q
   always_ff @(posedge clk_i) begin
     if (busy_q && count_q < count_t'(Taps)) begin
       for (int row = 0; row < int'(Rows); row++) begin
-        for (int filter = 0; filter < 2; filter++) begin
-          square_q[row][2*filter]   <= square_of(column[2*row+filter].re);
-          square_q[row][2*filter+1] <= square_of(column[2*row+filter].im);
+        for (int part = 0; part < int'(Parts); part++) begin
+          smooth_q[row][part] <= smooth_of(kernel[row][part]);
+        end
+      end
+    end
+  end
+
+  // Divided by 256 and squared
+  always_ff @(posedge clk_i) begin
+    if (busy_q && count_q <= count_t'(Taps)) begin
+      for (int row = 0; row < int'(Rows); row++) begin
+        for (int part = 0; part < int'(Parts); part++) begin
+          square_q[row][part] <= square_of(smooth_q[row][part]);
         end
       end
     end
@@ -341,23 +383,45 @@ module cpr_eq_centroid #(
 
   typedef logic signed [63:0] wide_t;
 
+  localparam wide_t SmoothMin = -(wide_t'(1) <<< (CentreSmoothWidth - 1));
+  localparam wide_t QuantMin = -(wide_t'(1) <<< (CentreQuantWidth - 1));
+  localparam wide_t QuantStep = wide_t'(1) <<< CentreQuantShift;
+  localparam wide_t KernelWeight[KernelTaps] = '{1, 4, 6, 4, 1};
+
   wide_t [Rows-1:0] energy_whole;
   wide_t [Rows-1:0] moment_whole;
   wide_t diff_whole;
   wide_t [Rows-1:0] centroid_whole;
+  logic smooth_whole_fits;
+  logic quant_truncates;
 
+  function automatic wide_t tap_whole(int filter, int tap, logic imaginary);
+    if (tap < 0 || tap >= int'(Taps)) return '0;
+    return imaginary ? wide_t'(taps_i[filter][tap].im) : wide_t'(taps_i[filter][tap].re);
+  endfunction
+
+  // Sums of the design's arithmetic on the taps as they stand, with the division rounding towards zero
   always_comb begin
+    smooth_whole_fits = 1'b1;
     for (int row = 0; row < int'(Rows); row++) begin
       energy_whole[row] = '0;
       moment_whole[row] = '0;
       for (int tap = 0; tap < int'(Taps); tap++) begin
         for (int filter = 2 * row; filter < 2 * row + 2; filter++) begin
-          wide_t re;
-          wide_t im;
-          re = wide_t'(taps_i[filter][tap].re) >>> CentreQuantShift;
-          im = wide_t'(taps_i[filter][tap].im) >>> CentreQuantShift;
-          energy_whole[row] += re * re + im * im;
-          moment_whole[row] += (wide_t'(tap) - wide_t'(Centre)) * (re * re + im * im);
+          for (int imaginary = 0; imaginary < 2; imaginary++) begin
+            wide_t smooth;
+            wide_t quant;
+            smooth = '0;
+            for (int offset = 0; offset < int'(KernelTaps); offset++) begin
+              smooth += KernelWeight[offset] *
+                  tap_whole(filter, tap + offset - int'(KernelHalf), imaginary[0]);
+            end
+            quant = smooth / QuantStep;
+            smooth_whole_fits &= smooth >= SmoothMin && smooth < -SmoothMin && quant >= QuantMin &&
+                quant < -QuantMin;
+            energy_whole[row] += quant * quant;
+            moment_whole[row] += (wide_t'(tap) - wide_t'(Centre)) * quant * quant;
+          end
         end
       end
       centroid_whole[row] = (energy_whole[row] == 0) ? wide_t'(0) :
@@ -366,9 +430,31 @@ module cpr_eq_centroid #(
     diff_whole = moment_whole[RowY] * energy_whole[RowX] - moment_whole[RowX] * energy_whole[RowY];
   end
 
+  // The rounding that the square stage forms, against a division and against the negated g
+  always_comb begin
+    quant_truncates = 1'b1;
+    for (int row = 0; row < int'(Rows); row++) begin
+      for (int part = 0; part < int'(Parts); part++) begin
+        wide_t smooth;
+        wide_t quant;
+        smooth = wide_t'(smooth_q[row][part]);
+        quant  = wide_t'(quant_of(smooth_q[row][part]));
+        quant_truncates &= quant == smooth / QuantStep;
+        if (smooth != SmoothMin) begin
+          quant_truncates &= wide_t'(quant_of(-smooth_q[row][part])) == -quant;
+        end
+      end
+    end
+  end
+
   // The taps hold still from the start to done, so the whole sums on them must match
   a_taps_still_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q && !start_i |=> $stable(taps_i));
+  a_smooth_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) smooth_whole_fits);
+  a_quant_truncates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   busy_q && count_q >= count_t'(1) && count_q <= count_t'(Taps) |-> quant_truncates);
   a_sums_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    energy_whole[RowX] < (1 << EnergyWidth) && energy_whole[RowY] < (1 << EnergyWidth) &&

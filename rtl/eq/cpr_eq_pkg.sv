@@ -215,7 +215,10 @@ package cpr_eq_pkg;
   typedef logic signed [CentroidWidth-1:0] centroid_t;
 
   // Row-centring measurement of one window, from the centroid unit to the tap bank
-  localparam int unsigned CentreQuantShift = 4;  // q = T >>> 4
+  localparam int unsigned CentreKernelGain = 4;  // 1 4 6 4 1 sums to 2^4
+  localparam int unsigned CentreSmoothWidth = TapWidth + CentreKernelGain;  // g, signed
+  localparam int unsigned CentreQuantShift = 8;  // q = trunc(g / 2^8)
+  localparam int unsigned CentreQuantWidth = CentreSmoothWidth - CentreQuantShift;  // q, signed
   localparam int unsigned EnergyWidth = 20;  // E of a row, unsigned
   localparam int unsigned MomentWidth = 24;  // M of a row, signed
   localparam int unsigned CentreDiffWidth = 42;  // D_c = M_Y E_X - M_X E_Y, signed

@@ -95,15 +95,38 @@ def fir_taps(bank):
             for row in bank for value in row]
 
 
+KERNEL = (1, 4, 6, 4, 1)
+
+
+def trunc_div(value, divisor):
+    """value / divisor rounded towards zero."""
+    magnitude = abs(value) // divisor
+    return -magnitude if value < 0 else magnitude
+
+
+def smoothed(fir, f, part, taps):
+    """q(k) = trunc(g(k) / 256) of one part of one filter, with g the 1 4 6 4 1 sum and zeros past the ends."""
+    values = [fir[f * taps + k][part] for k in range(taps)]
+    quants = []
+    for k in range(taps):
+        g = sum(w * values[k + d - 2] for d, w in enumerate(KERNEL) if 0 <= k + d - 2 < taps)
+        assert -(1 << 15) <= g < (1 << 15)
+        q = trunc_div(g, 256)
+        assert -128 <= q <= 127
+        quants.append(q)
+    return quants
+
+
 def measure_rows(fir, taps):
-    """Energy E and moment M of rows X (XX, XY) and Y (YX, YY) on the FIR taps, q = T >> 4."""
+    """Energy E and moment M of rows X (XX, XY) and Y (YX, YY) on the smoothed FIR taps."""
     centre = (taps - 1) // 2
     sums = []
     for first in (XX, YX):
+        quants = [smoothed(fir, f, part, taps) for f in (first, first + 1) for part in (0, 1)]
         energy = 0
         moment = 0
         for k in range(taps):
-            e = sum((part >> 4) ** 2 for f in (first, first + 1) for part in fir[f * taps + k])
+            e = sum(q[k] ** 2 for q in quants)
             energy += e
             moment += (k - centre) * e
         assert 0 <= energy < (1 << 20) and -(1 << 23) <= moment < (1 << 23)
@@ -216,11 +239,11 @@ CENTRE_CASES = [
     {"name": "limit_y_below_four", "profile": [(XX, 0, ONE, 0), (YY, 1, ONE, 0)], "td": "below",
      "expect": (None, "tie")},
     {"name": "limit_x_five_tie",
-     "profile": [(XX, 1, 512, 512), (XY, 1, 512, 0), (XX, 2, 512, 0), (YX, 1, 512, 512), (YY, 1, 512, 0),
+     "profile": [(XX, 1, 512, 512), (XY, 1, 512, 0), (XY, 2, 0, 512), (YX, 1, 512, 512), (YY, 1, 512, 0),
                  (YY, 2, 0, 512)],
      "tc": 5, "expect": (None, "tie")},
     {"name": "limit_x_four_moves",
-     "profile": [(XX, 1, 512, 512), (XY, 1, 512, 0), (XX, 2, 512, 0), (YX, 1, 512, 512), (YY, 1, 512, 0),
+     "profile": [(XX, 1, 512, 512), (XY, 1, 512, 0), (XY, 2, 0, 512), (YX, 1, 512, 512), (YY, 1, 512, 0),
                  (YY, 2, 0, 512)],
      "tc": 4, "expect": ("both", True)},
     {"name": "zero_energy_x", "profile": [(XX, 0, 15, 15), (XY, -1, 8, 0), (YY, 2, ONE, 0)],
@@ -230,7 +253,7 @@ CENTRE_CASES = [
     {"name": "small_negative_taps_tie", "profile": [(XX, 0, -1, -16), (YY, 1, -1, 0)], "expect": (None, "tie")},
     {"name": "negative_centroid",
      "profile": [(XX, -1, ONE, 0), (XX, -2, 512, 0), (YY, -1, -ONE, 512)],
-     "expect": (None, "inside"), "centroids": (-307, -256)},
+     "expect": (None, "inside"), "centroids": (-337, -256)},
     {"name": "tap_reset_replaces_move", "profile": X_LATE, "tap_reset": True, "expect": ("both", True)},
     {"name": "frozen_no_move", "profile": X_LATE, "freeze": True, "expect": (None, "not allowed")},
     {"name": "los_no_move", "profile": X_EARLY, "flags": "los", "expect": (None, "not allowed")},
@@ -239,7 +262,46 @@ CENTRE_CASES = [
     {"name": "centre_off", "profile": X_LATE, "centre": 0, "expect": (None, "not allowed")},
     {"name": "move_after_step_and_turn", "profile": [(XX, 0, ONE, 0), (YY, 2, ONE, ONE // 4)], "step": True,
      "expect": ("y", True)},
+    # Taps below one q after smoothing, which a floor would read as -1
+    {"name": "zero_energy_negative_taps", "profile": [(XX, 0, -40, 40), (XX, 1, -2, 0), (XY, -2, 0, -42),
+                                                      (YY, 2, ONE, 0)],
+     "expect": (None, "tie"), "centroids": (0, 512)},
 ]
+
+# Row Y is row X negated, which must give equal sums because the division rounds towards zero
+NEGATED_ROW = [(XX, 1, 700, -300), (XX, -3, -37, 90), (XX, 2, -129, 0), (XY, 0, -45, -20), (XY, -1, 333, -999)]
+CENTRE_CASES.append({"name": "negated_rows", "expect": (None, "inside"), "equal_rows": True,
+                     "profile": NEGATED_ROW + [(f + 2, offset, -re, -im) for f, offset, re, im in NEGATED_ROW]})
+
+
+def spike_reading(position, taps):
+    """Centroid of a row holding one unity spike, which smooths to q = 4, 16, 24, 16, 4 about it."""
+    centre = (taps - 1) // 2
+    reading = {position + d: q for d, q in zip(range(-2, 3), (4, 16, 24, 16, 4)) if 0 <= position + d < taps}
+    energy = sum(q * q for q in reading.values())
+    moment = sum((k - centre) * q * q for k, q in reading.items())
+    return centroid(energy, moment)
+
+
+def centre_cases(taps):
+    """The fixed cases, a unity spike in both rows at every position, and rows at full scale."""
+    centre = (taps - 1) // 2
+    cases = list(CENTRE_CASES)
+    for position in range(taps):
+        offset = position - centre
+        # A centroid more than 1.5 taps off centre moves both rows, and aligned rows never move alone
+        expect = ("both", offset > 0) if abs(offset) > 1 else (None, "inside")
+        cases.append({"name": f"spike_{position}", "profile": [(XX, offset, ONE, 0), (YY, offset, ONE, 0)],
+                      "expect": expect, "centroids": (spike_reading(position, taps),) * 2})
+    low = -(1 << (TAP_WIDTH - 1))
+    high = (1 << (TAP_WIDTH - 1)) - 1
+    full_x = [(f, k - centre, low, low) for f in (XX, XY) for k in range(taps)]
+    full_y = [(f, k - centre, high, high) for f in (YX, YY) for k in range(taps)]
+    cases.append({"name": "row_x_full_negative", "profile": full_x + [(YY, 2, ONE, 0)], "expect": ("y", True),
+                  "centroids": (0, 512)})
+    cases.append({"name": "row_y_full_positive", "profile": [(XX, 1, ONE, 0)] + full_y, "expect": (None, "tie"),
+                  "centroids": (256, 0)})
+    return cases
 
 
 def profile_writes(profile, taps):
@@ -312,7 +374,7 @@ def plan_windows(rng, window_count, taps, random_cases):
     plans = [{"length": rng.choice([64, 64, 64, 65 + rng.randint(0, 60), 128]),
               "frozen": int(rng.random() < 0.3)} for _ in range(window_count)]
     plans[0]["frozen"] = 1
-    cases = list(CENTRE_CASES) + [{"name": f"random_profile_{n}", "profile": random_profile(rng, taps),
+    cases = centre_cases(taps) + [{"name": f"random_profile_{n}", "profile": random_profile(rng, taps),
                                    "random": True} for n in range(random_cases)]
     places = sorted(rng.sample(range(2, window_count), len(cases)), reverse=True)
     for place, case in zip(places, cases):
@@ -477,8 +539,8 @@ def simulate(rng, cycles, plans, taps, write_percent):
                 report["centroid_y"] = centroid(*sums[1])
                 stats["negative_centroids"] += report["centroid_x"] < 0 or report["centroid_y"] < 0
             if entry["case"]:
-                outcomes[entry["case"]] = (rows, earlier, why, report["centroid_x"], report["centroid_y"]) \
-                    if not result["freeze"] else (None, False, "not allowed", 0, 0)
+                outcomes[entry["case"]] = (rows, earlier, why, report["centroid_x"], report["centroid_y"], sums) \
+                    if not result["freeze"] else (None, False, "not allowed", 0, 0, None)
         if entry["tap_reset"]:
             if pending:
                 replaced = True
@@ -511,15 +573,15 @@ def simulate(rng, cycles, plans, taps, write_percent):
             fir = fir_taps(bank)
         if entry["last"] and not window_frozen:
             sums = measure_rows(fir, taps)
-    check_cases(outcomes, setups)
+    check_cases(outcomes, setups, taps)
     return expected, stats
 
 
-def check_cases(outcomes, setups):
+def check_cases(outcomes, setups, taps):
     """Each row-centring case reached the decision it is there for."""
     assert all(not operations for operations in setups.values()), "a profile was not written in full"
-    for case in CENTRE_CASES:
-        rows, earlier, why, centroid_x, centroid_y = outcomes[case["name"]]
+    for case in centre_cases(taps):
+        rows, earlier, why, centroid_x, centroid_y, sums = outcomes[case["name"]]
         want_rows, want_detail = case["expect"]
         if want_rows is None:
             assert rows is None and why.startswith(want_detail), (case["name"], rows, why)
@@ -527,6 +589,8 @@ def check_cases(outcomes, setups):
             assert rows == want_rows and earlier == want_detail, (case["name"], rows, earlier)
         if "centroids" in case:
             assert (centroid_x, centroid_y) == case["centroids"], (case["name"], centroid_x, centroid_y)
+        if case.get("equal_rows"):
+            assert sums[0] == sums[1], (case["name"], sums)
 
 
 RESULT_FIELDS = (("freeze", 1), ("dd", 1), ("mu_cma", 5), ("mu_dd", 5), ("lambda", 5), ("xy_shift", 4),
@@ -599,7 +663,7 @@ def main():
                 hex_word(e["restart"], 1),
                 hex_word(e["moved"], 1),
             ]) + "\n")
-    print(f"{len(cycles)} cycles, {len(CENTRE_CASES)} row-centring cases and {args.random_cases} on random profiles, "
+    print(f"{len(cycles)} cycles, {len(centre_cases(taps))} row-centring cases and {args.random_cases} on random profiles, "
           + ", ".join(f"{v} {k}" for k, v in stats.items()))
 
 

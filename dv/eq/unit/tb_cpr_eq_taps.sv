@@ -13,7 +13,7 @@ module tb_cpr_eq_taps;
   localparam int unsigned Taps = Cfg.taps;
   localparam int unsigned TapCount = Filters * Taps;
   localparam int unsigned TapIndexWidth = $clog2(TapCount);
-  localparam int unsigned MaxCycles = 60000;
+  localparam int unsigned MaxCycles = 100000;
   localparam int unsigned MaxResults = 512;
 
   typedef cplx_grad_t [Filters-1:0][Taps-1:0] grad_bank_t;
