@@ -45,7 +45,7 @@ module cpr_eq_taps #(
   localparam int unsigned RowTaps = 2 * Taps;
   localparam int unsigned Centre = (Taps - 1) / 2;
   localparam int unsigned ShiftWidth = 5;
-  localparam int unsigned LeakWidth = 33;  // H + 2^30
+  localparam int unsigned LeakWidth = 32;  // H, with the bit below a shift of 31
   localparam int unsigned StepWidth = GradWidth + 2;  // g + leak + 2^30
   localparam int unsigned TurnWidth = AngleWidth + AccWidth;  // D H
   localparam int unsigned TurnSplit = AccWidth / 2;
@@ -210,11 +210,12 @@ module cpr_eq_taps #(
     return turn_t'(parts.low) + (turn_t'(parts.high) <<< TurnSplit);
   endfunction
 
-  function automatic acc_t leak_of(acc_t value, logic leak_on, shift_t shift, leak_wide_t half);
+  // rnd(H, lambda) as the floor plus the bit below the shift, which keeps the adder after the shifter
+  function automatic acc_t leak_of(acc_t value, logic leak_on, shift_t shift);
     leak_wide_t wide;
     if (!leak_on) return '0;
-    wide = leak_wide_t'(value) + half;
-    return acc_t'(wide >>> shift);
+    wide = leak_wide_t'(value);
+    return acc_t'((wide >>> shift) + leak_wide_t'({1'b0, wide[shift-shift_t'(1)]}));
   endfunction
 
   // The rounded tap reaches 2^11 only at the top, so only that end saturates
@@ -267,13 +268,11 @@ module cpr_eq_taps #(
   shift_t turn_shift;
   step_control_t step_control_d;
   row_control_t row_control_d;
-  leak_wide_t leak_half_d;
   // Synthesis would merge equal registers, so keep marks each copy as its own.
   (* keep *) step_control_t [TapCount-1:0] step_control_q;
   (* keep *) row_control_t [RowTaps-1:0] row_control_q;
   (* keep *) logic [TapCount-1:0] stepped_strobe_q;
   (* keep *) logic [RowTaps-1:0] row_strobe_q;
-  leak_wide_t leak_half_q;
   bank_t leak_q;
   cplx_step_t [TapCount-1:0] step_sum_q;
   cplx_step_t [TapCount-1:0] step_q;
@@ -391,9 +390,6 @@ module cpr_eq_taps #(
     row_control_d.turn_shift = turn_shift;
     row_control_d.dtheta = result_i.dtheta;
 
-    leak_half_d = step_control_d.leak_on ?
-        (leak_wide_t'(1) <<< (result_i.window.settings.lambda - 1)) : leak_wide_t'(0);
-
     centre_control_d.allow = result_i.window.settings.centre && !result_i.window.settings.freeze &&
         !result_i.los && !result_i.reload && !result_i.reinit;
     centre_control_d.limit_x = centre_limit(result_i.window.settings.centre_tc);
@@ -407,7 +403,6 @@ module cpr_eq_taps #(
       row_strobe_q     <= '0;
       step_control_q   <= '0;
       row_control_q    <= '0;
-      leak_half_q      <= '0;
       centre_control_q <= '0;
     end else begin
       form_stage_q <= {
@@ -422,7 +417,6 @@ module cpr_eq_taps #(
         for (int index = 0; index < int'(RowTaps); index++) begin
           row_control_q[index] <= row_control_d;
         end
-        leak_half_q <= leak_half_d;
         centre_control_q <= centre_control_d;
       end
     end
@@ -433,10 +427,10 @@ module cpr_eq_taps #(
     if (form_stage_q[StageLeak]) begin
       for (int index = 0; index < int'(TapCount); index++) begin
         leak_q[index].re <= leak_of(
-            h_q[index].re, step_control_q[index].leak_on, step_control_q[index].lambda, leak_half_q
+            h_q[index].re, step_control_q[index].leak_on, step_control_q[index].lambda
         );
         leak_q[index].im <= leak_of(
-            h_q[index].im, step_control_q[index].leak_on, step_control_q[index].lambda, leak_half_q
+            h_q[index].im, step_control_q[index].leak_on, step_control_q[index].lambda
         );
       end
     end
