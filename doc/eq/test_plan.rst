@@ -172,9 +172,11 @@ tb_cpr_eq_grad      window sums and decisions against ``grad_vectors.py``, windo
                     settings differ
 tb_cpr_eq_taps      the update, saturation at both ends, pending spans, tap reset inside and outside them, tap
                     writes and reports against ``taps_vectors.py``, and row centring on written profiles:
-                    both rules in both directions, ties, limits below four, rows without energy, negative
-                    centroids, a move replaced by a tap reset, no move in frozen, LOS, reload,
-                    reinitialized or centring-off windows, and the ``moved_o`` pulse
+                    both rules in both directions, ties, limits below four, rows without energy, also
+                    after smoothing of small negative taps, negative centroids, a unity spike at every
+                    position, rows at full scale of either sign, a row and its negation, a move replaced
+                    by a tap reset, no move in frozen, LOS, reload, reinitialized or centring-off windows,
+                    and the ``moved_o`` pulse
 tb_cpr_eq_regs      all registers and strobe patterns, PSLVERR rules, reports with CLEAR in the same
                     cycle, counter saturation, ``CENTROID`` held by reports of frozen windows and resets in
                     mid-transfer, against a model in the testbench
