@@ -199,6 +199,7 @@ module cpr_eq_centroid #(
   logic busy_q;
   logic done_q;
   count_t count_q;
+  logic [Taps-1:0] walk_q;
 
   kernel_t [Rows-1:0][Parts-1:0] kernel;
   smooth_t [Rows-1:0][Parts-1:0] smooth_q;
@@ -219,18 +220,22 @@ module cpr_eq_centroid #(
   divide_t [Rows-1:0] divide_q;
   centre_measure_t measure_q;
 
-  // Sequence
+  // Sequence, with the position read by the smoothing also kept one-hot in walk_q so that the tap
+  // multiplexers take a register as their select rather than a decode of count_q
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q  <= 1'b0;
       done_q  <= 1'b0;
       count_q <= '0;
+      walk_q  <= '0;
     end else if (start_i) begin
       busy_q  <= 1'b1;
       done_q  <= 1'b0;
       count_q <= '0;
+      walk_q  <= Taps'(1);
     end else if (busy_q) begin
       count_q <= count_q + 1'b1;
+      walk_q  <= walk_q << 1;
       if (count_q == count_t'(Finish - 1)) begin
         busy_q <= 1'b0;
         done_q <= 1'b1;
@@ -245,13 +250,13 @@ module cpr_eq_centroid #(
     kernel = '0;
     for (int offset = 0; offset < int'(KernelTaps); offset++) begin
       for (int tap = 0; tap < int'(Taps); tap++) begin
-        if (tap + int'(KernelHalf) >= offset) begin
-          for (int row = 0; row < int'(Rows); row++) begin
-            for (int filter = 0; filter < 2; filter++) begin
-              kernel[row][2*filter][offset] |=
-                  (count_q == count_t'(tap + int'(KernelHalf) - offset)) ? taps_i[2*row+filter][tap].re : '0;
-              kernel[row][2*filter+1][offset] |=
-                  (count_q == count_t'(tap + int'(KernelHalf) - offset)) ? taps_i[2*row+filter][tap].im : '0;
+        for (int position = 0; position < int'(Taps); position++) begin
+          if (position + offset == tap + int'(KernelHalf)) begin
+            for (int row = 0; row < int'(Rows); row++) begin
+              for (int filter = 0; filter < 2; filter++) begin
+                kernel[row][2*filter][offset] |= walk_q[position] ? taps_i[2*row+filter][tap].re : '0;
+                kernel[row][2*filter+1][offset] |= walk_q[position] ? taps_i[2*row+filter][tap].im : '0;
+              end
             end
           end
         end
@@ -490,6 +495,9 @@ module cpr_eq_centroid #(
                    measure_q.centroid_y <= centroid_t'(Centre << CentroidFrac));
   a_done_after_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(busy_q && done_q));
+  a_walk_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   walk_q == ((busy_q && count_q < count_t'(Taps)) ? (Taps'(1) << count_q) : '0));
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> count_q < count_t'(Finish));
 `endif
