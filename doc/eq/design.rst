@@ -130,7 +130,8 @@ N + 17              the sign, and 0 for a row without energy, give X_c and Y_c
 =================== ====================================================================================
 
 The smoothing reads five positions at once through five tap multiplexers rather than a sliding window, so the
-walk needs no fill cycles. The division towards zero is the floor plus one for a negative g with a nonzero
+walk needs no fill cycles. Their selects come from a one-hot register that walks with k, to keep a decode of
+the count out of the stage. The division towards zero is the floor plus one for a negative g with a nonzero
 fraction, which keeps it to an 8-bit increment in front of the square. The results hold from cycle N + 18 (29
 for N = 11) until the next start. The window's result reaches the tap bank no sooner than 45 cycles after the
 last beat, because ingress, the FIR, the error unit and the correlator take 45 advancing cycles and an
