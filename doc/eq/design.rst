@@ -122,16 +122,18 @@ Cycle               Work
 3 to N + 2          e_r(k), the sum of a row's four squares
 4 to N + 3          (k - c) e_r(k)
 5 to N + 4          E_r and M_r summed
-N + 5               M_Y E_X, M_X E_Y and E_X E_Y by 5-bit quarters of the second factor, ``|M_X|``, and
-                    both dividers loaded with 256 ``|M_r|`` and E_r
-N + 6 to N + 9      the quarters' products added in pairs, then whole, then D_c, then ``|D_c|``
+N + 5               a copy of the sums for each product, ``|M_X|``, and both dividers loaded with
+                    256 ``|M_r|`` and E_r
+N + 6               M_Y E_X, M_X E_Y and E_X E_Y by 5-bit quarters of the second factor
+N + 7 to N + 10     the quarters' products added in pairs, then whole, then D_c, then ``|D_c|``
 N + 6 to N + 16     one quotient bit a cycle
 N + 17              the sign, and 0 for a row without energy, give X_c and Y_c
 =================== ====================================================================================
 
 The smoothing reads five positions at once through five tap multiplexers rather than a sliding window, so the
 walk needs no fill cycles. Their selects come from a one-hot register that walks with k, to keep a decode of
-the count out of the stage. The division towards zero is the floor plus one for a negative g with a nonzero
+the count out of the stage. The products read copies of the sums, one for each product, because a sum bit
+that drives all of them was the latest path of the tap bank. The division towards zero is the floor plus one for a negative g with a nonzero
 fraction, which keeps it to an 8-bit increment in front of the square. The results hold from cycle N + 18 (29
 for N = 11) until the next start. The window's result reaches the tap bank no sooner than 45 cycles after the
 last beat, because ingress, the FIR, the error unit and the correlator take 45 advancing cycles and an

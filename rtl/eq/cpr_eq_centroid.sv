@@ -53,7 +53,7 @@ module cpr_eq_centroid #(
   // Schedule, in cycles counted from the one after the start
   localparam int unsigned SumFirst = 4;
   localparam int unsigned Summed = Taps + SumFirst;
-  localparam int unsigned DiffReady = Summed + 5;
+  localparam int unsigned DiffReady = Summed + 6;
   localparam int unsigned DivideLast = Summed + QuotientWidth;
   localparam int unsigned CentroidReady = DivideLast + 2;
   localparam int unsigned Finish = (DiffReady > CentroidReady) ? DiffReady : CentroidReady;
@@ -210,6 +210,11 @@ module cpr_eq_centroid #(
   energy_t [Rows-1:0] energy_q;
   moment_t [Rows-1:0] moment_q;
 
+  // Operand copies of the sums, one for each product that reads them, so that no sum bit drives every
+  // multiplier of the product stage. Synthesis would merge equal registers, so keep marks each copy.
+  (* keep *) moment_t [1:0] operand_moment_q;
+  (* keep *) energy_t [1:0] operand_energy_q;
+  (* keep *) energy_t [1:0] operand_energy_pair_q;
   moment_parts_t [1:0] moment_parts_q;
   moment_pairs_t [1:0] moment_pairs_q;
   energy_parts_t energy_parts_q;
@@ -315,31 +320,43 @@ module cpr_eq_centroid #(
     end
   end
 
-  // Cross products in quarters of E, their pairs, the whole products, the difference, then its magnitude
+  // Operand copies, cross products in quarters of E, their pairs, the whole products, the difference, then
+  // its magnitude
   always_ff @(posedge clk_i) begin
     if (busy_q && count_q == count_t'(Summed)) begin
-      moment_parts_q[CrossYX] <= moment_parts_of(moment_q[RowY], energy_q[RowX]);
-      moment_parts_q[CrossXY] <= moment_parts_of(moment_q[RowX], energy_q[RowY]);
-      energy_parts_q <= energy_parts_of(energy_q[RowX], energy_q[RowY]);
+      operand_moment_q[CrossYX] <= moment_q[RowY];
+      operand_moment_q[CrossXY] <= moment_q[RowX];
+      operand_energy_q[CrossYX] <= energy_q[RowX];
+      operand_energy_q[CrossXY] <= energy_q[RowY];
+      operand_energy_pair_q <= energy_q;
       measure_q.energy_x <= energy_q[RowX];
       measure_q.moment_x_negative <= moment_q[RowX][MomentWidth-1];
       measure_q.moment_x_abs <= moment_abs(moment_q[RowX]);
     end
     if (busy_q && count_q == count_t'(Summed + 1)) begin
+      moment_parts_q[CrossYX] <= moment_parts_of(
+          operand_moment_q[CrossYX], operand_energy_q[CrossYX]
+      );
+      moment_parts_q[CrossXY] <= moment_parts_of(
+          operand_moment_q[CrossXY], operand_energy_q[CrossXY]
+      );
+      energy_parts_q <= energy_parts_of(operand_energy_pair_q[RowX], operand_energy_pair_q[RowY]);
+    end
+    if (busy_q && count_q == count_t'(Summed + 2)) begin
       moment_pairs_q[CrossYX] <= moment_pairs_of(moment_parts_q[CrossYX]);
       moment_pairs_q[CrossXY] <= moment_pairs_of(moment_parts_q[CrossXY]);
       energy_pairs_q <= energy_pairs_of(energy_parts_q);
     end
-    if (busy_q && count_q == count_t'(Summed + 2)) begin
+    if (busy_q && count_q == count_t'(Summed + 3)) begin
       cross_q[CrossYX] <= cross_of(moment_pairs_q[CrossYX]);
       cross_q[CrossXY] <= cross_of(moment_pairs_q[CrossXY]);
       measure_q.energy_product <= EnergyProductWidth'(energy_pairs_q[0]) +
           (EnergyProductWidth'(energy_pairs_q[1]) << (2 * Quarter));
     end
-    if (busy_q && count_q == count_t'(Summed + 3)) begin
+    if (busy_q && count_q == count_t'(Summed + 4)) begin
       diff_q <= diff_t'(diff_wide);
     end
-    if (busy_q && count_q == count_t'(Summed + 4)) begin
+    if (busy_q && count_q == count_t'(Summed + 5)) begin
       measure_q.diff_negative <= diff_q[CentreDiffWidth-1];
       measure_q.diff_abs <= diff_q[CentreDiffWidth-1] ? CentreDiffWidth'(-diff_q) :
           CentreDiffWidth'(diff_q);
@@ -473,7 +490,7 @@ module cpr_eq_centroid #(
                    diff_whole < (wide_t'(1) <<< (CentreDiffWidth - 1)));
   a_diff_wide_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   busy_q && count_q == count_t'(Summed + 3) |-> wide_t'(diff_wide) == wide_t'(diff_t'(diff_wide)));
+                   busy_q && count_q == count_t'(Summed + 4) |-> wide_t'(diff_wide) == wide_t'(diff_t'(diff_wide)));
   a_measure_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    busy_q && !start_i && count_q == count_t'(Finish - 1) |=>
