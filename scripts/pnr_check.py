@@ -29,6 +29,7 @@ def layout_figures(flow, corners):
     path = flow / "reports" / "6_layout_check.rpt"
     text = read(path)
     figures = {
+        "design": figure(text, r"^design (\S+)$", path),
         "cells": int(figure(text, r"^cells (\d+)$", path)),
         "cell_area": float(figure(text, r"^cell_area_um2 ([0-9.]+)$", path)),
         "core_area": float(figure(text, r"^core_area_um2 ([0-9.]+)$", path)),
@@ -64,6 +65,41 @@ def seconds(path):
     return int(figure(read(path), r"^(\d+)$", path))
 
 
+def peak_memory(flow):
+    """Largest peak memory of a flow step in KB, and the step, from the time lines of the flow's logs."""
+    peaks = []
+    for path in sorted((flow / "logs").glob("*.log")):
+        for match in re.finditer(r"Peak memory: (\d+)KB", path.read_text(errors="replace")):
+            peaks.append((int(match.group(1)), path.stem))
+    if not peaks:
+        raise ReportError(f"{flow / 'logs'}: no step log gives its peak memory")
+    return max(peaks)
+
+
+def violated_endpoints(flow, limit=10):
+    """Endpoints with negative slack per corner and check, from the path report of the layout check."""
+    path = flow / "reports" / "6_layout_paths.rpt"
+    section = None
+    found = {}
+    for line in read(path).splitlines():
+        header = re.match(r"^# (\S+) (setup|hold)$", line)
+        if header:
+            section = (header.group(2), header.group(1))
+            continue
+        match = re.match(r"^(\S+).*\s(-[0-9.]+) \(VIOLATED\)$", line)
+        if match and section:
+            rows = found.setdefault(section, [])
+            if len(rows) < limit and match.group(1) not in [row[0] for row in rows]:
+                rows.append((match.group(1), float(match.group(2))))
+    return found
+
+
+def unit_of(endpoint):
+    """The instance under the top that holds an endpoint, such as u_top/u_fir, or the port."""
+    parts = re.split(r"[/.]", endpoint.lstrip("\\"))
+    return "/".join(parts[:2]) if len(parts) > 2 else parts[0]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--flow", type=Path, required=True, help="work folder of the flow")
@@ -80,6 +116,7 @@ def main():
         synth_cells = int(figure(synth_text, r"^cells (\d+)$", args.synth / "results.rpt"))
         synth_seconds = seconds(args.synth / "wall_seconds.txt")
         flow_seconds = seconds(args.flow / "wall_seconds.txt")
+        memory_kb, memory_step = peak_memory(args.flow)
     except (ReportError, ValueError, json.JSONDecodeError) as error:
         print(f"pnr check FAILED: {error}")
         return 1
@@ -91,10 +128,20 @@ def main():
         failures.append(f"{layout['unrouted_nets']} nets unrouted")
     if violations:
         failures.append(f"{violations} router DRC violations")
+    # A missed check also names its worst endpoints and the units that hold them
+    endpoints = None
     for corner in args.corners:
         for check in ("setup", "hold"):
             if layout[(check, corner)] < 0:
                 failures.append(f"{check} slack {layout[(check, corner)]:+.1f} ps at {corner}")
+                if endpoints is None:
+                    try:
+                        endpoints = violated_endpoints(args.flow)
+                    except ReportError as error:
+                        failures.append(str(error))
+                        endpoints = {}
+                for endpoint, slack in endpoints.get((check, corner), []):
+                    failures.append(f"{corner} {check} {slack:+.1f} ps in {unit_of(endpoint)} at {endpoint}")
 
     frequency = 1.0e6 / args.period
     rows = [
@@ -110,8 +157,10 @@ def main():
         rows.append((f"Worst setup slack, {corner}", f"{layout[('setup', corner)]:+.1f} ps"))
         rows.append((f"Worst hold slack, {corner}", f"{layout[('hold', corner)]:+.1f} ps"))
     rows.append(("Run time", f"{synth_seconds / 60:.1f} min synthesis, {flow_seconds / 60:.1f} min layout"))
+    rows.append(("Peak memory of a layout step", f"{memory_kb / 1024 ** 2:.1f} GB ({memory_step})"))
 
-    lines = [f"Layout at {frequency:.0f} MHz ({args.period:.0f} ps)", "", "| Figure | Value |", "| --- | --- |"]
+    lines = [f"Layout of {layout['design']} at {frequency:.0f} MHz ({args.period:.0f} ps)", "", "| Figure | Value |",
+             "| --- | --- |"]
     lines += [f"| {name} | {value} |" for name, value in rows]
     lines.append("")
     lines += [f"FAIL: {failure}" for failure in failures] or ["PASS"]

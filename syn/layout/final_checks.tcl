@@ -1,7 +1,7 @@
 # Figures for the layout check, written after the final extraction
 
 set block [ord::get_db_block]
-set lines {}
+set lines [list "design [$block getName]"]
 
 # Logic cells, without taps, fillers and decaps
 set physical_only [dict create]
@@ -73,7 +73,10 @@ close $channel
 set channel [open $::env(REPORTS_DIR)/6_layout_paths.rpt w]
 close $channel
 foreach corner $::env(CORNERS) {
-  foreach min_max {max min} {
+  foreach {check min_max} {setup max hold min} {
+    set channel [open $::env(REPORTS_DIR)/6_layout_paths.rpt a]
+    puts $channel "# $corner $check"
+    close $channel
     report_checks -path_delay $min_max -corner $corner -group_path_count 20 -endpoint_path_count 1 \
       -format end >> $::env(REPORTS_DIR)/6_layout_paths.rpt
     report_checks -path_delay $min_max -corner $corner -group_path_count 5 -endpoint_path_count 1 \
