@@ -573,3 +573,78 @@ eq-synth:
 	@$(PYTHON) scripts/synth_report.py --dir $(EQ_SYNTH_DIR) --top $(top_eq_full) --lanes 48 \
 	  --area-limit $(EQ_AREA_LIMIT_MM2) --filter-instance u_fir --out $(EQ_SYNTH_DIR)/report.txt
 	@cat $(EQ_SYNTH_DIR)/report.txt
+
+# Layout of the equalizer's 12-lane build under the stock OpenROAD flow for ASAP7, outside CI. The engine's
+# recipes run with the equalizer's top, file list, constraints and flow settings, and write to build/eq/pnr.
+# The routed netlist, its constraints, parasitics, reports and the synthesis stages end up in
+# build/eq/pnr/out.
+EQ_PNR_DIR ?= $(EQ_BUILD)/pnr
+EQ_PNR_CONFIG ?= syn/eq/layout/config.mk
+EQ_PNR_OUT := $(EQ_PNR_DIR)/out
+eq_pnr_settings = PNR_DIR=$(EQ_PNR_DIR) PNR_CONFIG=$(EQ_PNR_CONFIG) SYNTH_SDC=$(EQ_SYNTH_SDC) \
+  top_layout=$(top_eq_layout) list_layout=$(list_eq_layout)
+
+.PHONY: eq-pnr eq-pnr-synth eq-pnr-flow eq-pnr-report eq-equiv eq-gls eq-gls-steps
+
+eq-pnr:
+	@$(MAKE) --no-print-directory eq-pnr-synth
+	@$(MAKE) --no-print-directory eq-pnr-flow
+	@$(MAKE) --no-print-directory eq-pnr-report
+
+eq-pnr-synth eq-pnr-flow eq-pnr-report:
+	@$(MAKE) --no-print-directory $(patsubst eq-%,%,$@) $(eq_pnr_settings)
+
+# Equivalence of the equalizer's 12-lane netlist to its RTL, outside CI. By default the netlist is the one
+# synthesized for the router, and EQ_EQUIV_NETLIST with EQ_EQUIV_STAGES names the routed one. Only a proof
+# passes.
+EQ_EQUIV_DIR ?= $(EQ_BUILD)/equiv
+EQ_EQUIV_NETLIST ?= $(EQ_PNR_DIR)/synth/$(top_eq_layout).v
+EQ_EQUIV_STAGES ?= $(EQ_PNR_DIR)/synth/stages
+EQ_EQUIV_THREADS ?= 4
+EQ_EQUIV_WALL_S ?= 10800
+
+eq-equiv: EQUIV_THREADS = $(EQ_EQUIV_THREADS)
+eq-equiv: EQUIV_WALL_S = $(EQ_EQUIV_WALL_S)
+eq-equiv:
+	@rm -rf $(RESULTS_DIR)/eq_equiv
+	-@$(RESULTS) run --timeout $(EQUIV_TIMEOUT) eq_equiv/$(top_eq_layout) -- $(call equiv_run,\
+	  $(EQ_EQUIV_DIR)/$(top_eq_layout),$(top_eq_layout),$(list_eq_layout),$(EQ_EQUIV_NETLIST),$(EQ_EQUIV_STAGES))
+	@$(SUMMARY) eq_equiv
+
+# Gate-level simulation of the equalizer's 12-lane build, outside CI. The cases come from the model's
+# 12-lane build and run first on the RTL and then on the netlist, by default the one synthesized for the
+# router (EQ_GLS_NETLIST names another, such as the routed one). Every flip-flop of the netlist starts at X.
+# The monitor of dv/eq/gls is bound into both runs and fails a case whose control outputs are unknown after
+# reset. Each run must also show the monitor's closing line in every case, so that a monitor that was left
+# out cannot pass.
+EQ_GLS_DIR ?= $(EQ_BUILD)/gls
+EQ_GLS_NETLIST ?= $(EQ_PNR_DIR)/synth/$(top_eq_layout).v
+EQ_GLS_CASES ?= centre_spike_back_to_back reset_mid_traffic reset_under_backpressure gap_stall_same_a \
+  register_map cma_acquire_qpsk
+EQ_GLS_TIMEOUT ?= 3600
+EQ_GLS_MONITOR := dv/eq/gls/cpr_eq_gls_monitor.sv
+EQ_GLS_FILES = $(EQ_GLS_NETLIST) -F dv/eq/gls/gls.f
+EQ_GLS_RTL_FILES = +define+CPR_EQ_TB_LAYOUT -F $(list_eq_layout) -F $(EQ_TB_LIST) $(EQ_GLS_MONITOR)
+# $(call eq_gls_monitor_check,RUN)
+eq_gls_monitor_check = $(RECORD) eq_gls/$(1)_monitor -- sh -c 'for name in $(EQ_GLS_CASES); do \
+  grep -H "^gls monitor: [1-9]" $(EQ_GLS_DIR)/$(1)/$$name.log || { echo "$$name: no monitor line"; exit 1; }; done'
+
+eq-gls:
+	@rm -rf $(RESULTS_DIR)/eq_gls $(EQ_GLS_DIR)
+	-@$(MAKE) --no-print-directory eq-gls-steps
+	@$(SUMMARY) eq_gls
+
+eq-gls-steps: CASE_TIMEOUT = $(EQ_GLS_TIMEOUT)
+eq-gls-steps:
+	@mkdir -p $(EQ_GLS_DIR)
+	@$(RECORD) eq_gls/netlist -- sh -c 'ls -l $(EQ_GLS_NETLIST) && test -s $(EQ_GLS_NETLIST)'
+	@$(RESULTS) run --quiet --timeout $(EQ_MODEL_TIMEOUT) eq_gls/make_cases -- env CPR_EQ_BUILD=layout \
+	  $(PYTHON) dv/eq/model/make_cases.py --out $(EQ_GLS_DIR)/cases $(EQ_GLS_CASES)
+	@for name in $(EQ_GLS_CASES); do echo "$$name $(SEED) $(CASE_ARG)$(EQ_GLS_DIR)/cases/$$name"; done \
+	  >$(EQ_GLS_DIR)/list.txt
+	@$(call sim_batch,$(EQ_GLS_DIR)/rtl,$(EQ_GLS_DIR)/list.txt,$(EQ_GLS_RTL_FILES),$(EQ_TB_TOP))
+	@$(JUDGE) eq_gls/rtl $(EQ_GLS_DIR)/list.txt $(EQ_GLS_DIR)/rtl
+	-@$(call eq_gls_monitor_check,rtl)
+	@$(call gls_batch,$(EQ_GLS_DIR)/netlist,$(EQ_GLS_DIR)/list.txt,$(EQ_GLS_FILES),$(EQ_TB_TOP))
+	@$(JUDGE) eq_gls/netlist $(EQ_GLS_DIR)/list.txt $(EQ_GLS_DIR)/netlist
+	-@$(call eq_gls_monitor_check,netlist)
