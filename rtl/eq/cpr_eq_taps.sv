@@ -48,6 +48,8 @@ module cpr_eq_taps #(
   localparam int unsigned LeakWidth = 32;  // H, with the bit below a shift of 31
   localparam int unsigned StepWidth = GradWidth + 2;  // g + leak + 2^30
   localparam int unsigned TurnWidth = AngleWidth + AccWidth;  // D H
+  localparam int unsigned StepIndexWidth = $clog2(StepWidth);
+  localparam int unsigned TurnIndexWidth = $clog2(TurnWidth);
   localparam int unsigned TurnSplit = AccWidth / 2;
   localparam int unsigned TurnPartWidth = AngleWidth + AccWidth - TurnSplit + 1;
   localparam int unsigned RowWidth = AccWidth + 2;  // H and the rounded turn, which stays under 2^23
@@ -183,15 +185,17 @@ module cpr_eq_taps #(
     return acc_t'(value);
   endfunction
 
-  // Rounded shift, (value + 2^(shift-1)) >>> shift, as the floor plus the bit below the shift
+  // Rounded shift, (value + 2^(shift-1)) >>> shift, as the floor plus the bit below the shift. The index of
+  // that bit wraps within the shift's width, so that a shift of 0 reads a real bit instead of an x, which
+  // the equivalence check would otherwise have to leave open.
   function automatic step_t step_of(step_t value, shift_t shift);
     if (shift == '0) return value;
-    return (value >>> shift) + step_t'(value[shift-1]);
+    return (value >>> shift) + step_t'(value[StepIndexWidth'(shift-shift_t'(1))]);
   endfunction
 
   // The turn's shift is at least 16, so it never needs the unshifted case
   function automatic row_wide_t turned_of(turn_t value, shift_t shift);
-    return row_wide_t'(value >>> shift) + row_wide_t'(value[shift-1]);
+    return row_wide_t'(value >>> shift) + row_wide_t'(value[TurnIndexWidth'(shift-shift_t'(1))]);
   endfunction
 
   // A part of D H, with H split into a signed high half and an unsigned low half
