@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Equivalence of a netlist to its RTL: equiv.sh DIR TOP FILE_LIST NETLIST STAGES
-# EQUIV_LIBS, EQUIV_CLOCKS, EQUIV_WALL_S and EQUIV_THREADS come from tools.mk. Exit 0 only for a proof.
+# EQUIV_LIBS, EQUIV_CLOCKS, EQUIV_WALL_S, EQUIV_THREADS and EQUIV_GOLDEN_X come from tools.mk. Exit 0 only
+# for a proof.
 set -euo pipefail
 
 dir=$1
@@ -28,10 +29,17 @@ for lib in $EQUIV_LIBS; do libs+=(--lib "$lib"); done
 gatesyn ref --top "$top" "${libs[@]}" -o "$dir/in/ref.v" --findings "$dir/in/ref.findings" -F "$list" \
   >"$dir/ref.log" 2>&1 || { cat "$dir/ref.log"; echo "equiv: the reference was not written"; exit 4; }
 
+# Under dont_care the log names what the reference leaves open
+if [ "${EQUIV_GOLDEN_X:-free}" != free ]; then
+  echo "equiv: golden_x: $EQUIV_GOLDEN_X, with these x findings of the reference:"
+  grep -E '^(x|z|undriven|full_case|parallel_case|warning) ' "$dir/in/ref.findings" || echo "  none"
+fi
+
 # Job
 quoted() { local out=""; for word in "$@"; do out+="${out:+, }'$word'"; done; echo "$out"; }
 sed -e "s|@TOP@|$top|g" -e "s|@LIBS@|$(quoted $EQUIV_LIBS)|" -e "s|@CLOCKS@|$(quoted $EQUIV_CLOCKS)|" \
-  -e "s|@THREADS@|$EQUIV_THREADS|" -e "s|@WALL_S@|$EQUIV_WALL_S|" "$here/equiv_job.yaml.in" >"$dir/job.yaml"
+  -e "s|@THREADS@|$EQUIV_THREADS|" -e "s|@WALL_S@|$EQUIV_WALL_S|" -e "s|@GOLDEN_X@|${EQUIV_GOLDEN_X:-free}|" \
+  "$here/equiv_job.yaml.in" >"$dir/job.yaml"
 
 # Check
 cd "$dir"

@@ -57,6 +57,8 @@ gls_batch = $(call sim_batch,$(1),$(2),-nospecify $(addprefix -v ,$(GLS_CELL_MOD
 EQUIV_CLOCKS ?= clk_i
 EQUIV_WALL_S ?= 3600
 EQUIV_THREADS ?= $(JOBS)
+# An x of the reference must match every value (free), or may stand for any value (dont_care)
+EQUIV_GOLDEN_X ?= free
 # $(call equiv_run,DIR,TOP,FILE LIST,NETLIST,STAGES): exit 0 only for a proof
 equiv_run = env EQUIV_LIBS="$(SYNTH_LIBS)" EQUIV_CLOCKS="$(EQUIV_CLOCKS)" EQUIV_WALL_S=$(EQUIV_WALL_S) \
-  EQUIV_THREADS=$(EQUIV_THREADS) tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+  EQUIV_THREADS=$(EQUIV_THREADS) EQUIV_GOLDEN_X=$(EQUIV_GOLDEN_X) tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
