@@ -580,7 +580,6 @@ eq-synth:
 # build/eq/pnr/out.
 EQ_PNR_DIR ?= $(EQ_BUILD)/pnr
 EQ_PNR_CONFIG ?= syn/eq/layout/config.mk
-EQ_PNR_OUT := $(EQ_PNR_DIR)/out
 eq_pnr_settings = PNR_DIR=$(EQ_PNR_DIR) PNR_CONFIG=$(EQ_PNR_CONFIG) SYNTH_SDC=$(EQ_SYNTH_SDC) \
   top_layout=$(top_eq_layout) list_layout=$(list_eq_layout)
 
@@ -603,6 +602,10 @@ EQ_EQUIV_STAGES ?= $(EQ_PNR_DIR)/synth/stages
 EQ_EQUIV_THREADS ?= 4
 EQ_EQUIV_WALL_S ?= 10800
 
+# The tap bank's rounded shifts index their words by a shift minus one, which synthesis reads as a possible
+# index past the end, so the reference holds an x there that no reachable setting selects. We let such an
+# x take any value in the netlist, and the check's log lists the reference's x findings.
+eq-equiv: EQUIV_GOLDEN_X = dont_care
 eq-equiv: EQUIV_THREADS = $(EQ_EQUIV_THREADS)
 eq-equiv: EQUIV_WALL_S = $(EQ_EQUIV_WALL_S)
 eq-equiv:
