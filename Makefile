@@ -631,7 +631,6 @@ eq-synth:
 # build/eq/pnr/out.
 EQ_PNR_DIR ?= $(EQ_BUILD)/pnr
 EQ_PNR_CONFIG ?= syn/eq/layout/config.mk
-EQ_PNR_OUT := $(EQ_PNR_DIR)/out
 eq_pnr_settings = PNR_DIR=$(EQ_PNR_DIR) PNR_CONFIG=$(EQ_PNR_CONFIG) SYNTH_SDC=$(EQ_SYNTH_SDC) \
   top_layout=$(top_eq_layout) list_layout=$(list_eq_layout)
 
