@@ -26,16 +26,21 @@ The repository also holds the first of the engine's companion blocks, a 2x2 butt
 DD adaptation, in its own subtrees (`rtl/eq/`, `dv/eq/`, `doc/eq/`, `syn/eq/`). It is described in the
 section "Butterfly equalizer" below, and the checks of both blocks run together.
 
-## Release 1.0
+## Release 1.1
 
-The engine in this repository is revision 1.0 of the block, as released. Its `ID` register reads 0x4350_5210,
-and the fields of that register are described in `doc/interface.rst`. The equalizer is not part of a
-release yet. The engine's release does not include:
+This repository is release 1.1. It holds the carrier recovery engine as released in 1.0, whose RTL has not
+changed since, and the first release of the butterfly equalizer. The engine's `ID` register reads 0x4350_5210
+(revision 1.0 of the engine) and the equalizer's 0x4551_5510 (revision 1.0 of the equalizer). The fields of
+both are described in the interface documents. Every figure in this file was measured on the RTL of this
+release by the make target named in its row, unless the row says that it comes from the release run of 1.0,
+on the same engine RTL. The release does not include:
 
-- a layout of the 48-lane build, which is synthesized and timed only (the specification leaves the full width
-  to synthesis and routes a 12-lane build)
-- gate-level simulation with delays, because the netlist is simulated with cell models that have none
-- fixes for the known issues listed at the end of this file
+- a layout of either block's 48-lane build, which is synthesized and timed only (the specification leaves the
+  full width to synthesis and routes a 12-lane build of each block)
+- gate-level simulation with delays, because the netlists are simulated with cell models that have none
+- the other companion blocks, an overlap-save dispersion compensator and a Gardner timing-recovery loop,
+  which are planned
+- fixes for the known issues listed at the end of each block's section
 
 ## Features
 
@@ -205,8 +210,13 @@ tests in `doc/eq/test_plan.rst` and the review findings in `doc/eq/design_review
   rounding, saturation, leakage, freeze, tap reset, a loss-of-signal guard, a centre-spike reload when an
   output dies, Y-row reinitialization by the unitary constraint when the outputs correlate at lags -1, 0
   or +1, and a turn of the Y row towards the X phase.
+- Row centring, which keeps the X and Y outputs on the same symbol for the carrier recovery engine. Each
+  window measures the tap-energy centroid of both rows on taps smoothed by a 1 4 6 4 1 kernel, and moves
+  both rows, or the Y row alone, by one symbol when the X row is more than 1.5 taps off centre or the rows
+  are more than a tap apart. The limits are registers, and both centroids and a count of moves can be read.
 - Tap read at any time and tap write while frozen with no update pending, error power, counters of
-  degeneracy, loss of signal, reloads and windows, the frequency estimate and the accepted-beat count.
+  degeneracy, loss of signal, reloads, row moves and windows, the frequency estimate and the accepted-beat
+  count.
 
 ### Measured results
 
@@ -269,9 +279,8 @@ make eq-equiv EQ_EQUIV_NETLIST=build/eq/pnr/out/cpr_eq_top_layout.v EQ_EQUIV_STA
 ```
 
 Only a proof passes, and a run that ends without an answer fails. The check uses 4 threads
-(`EQ_EQUIV_THREADS`) and stops itself after three hours (`EQ_EQUIV_WALL_S`). An x of the RTL may take any
-value in the netlist here, unlike in the engine's check, and the log lists where the RTL holds one (known
-issue).
+(`EQ_EQUIV_THREADS`) and stops itself after three hours (`EQ_EQUIV_WALL_S`). As in the engine's check, an x
+of the RTL must stay an x in the netlist.
 
 `make eq-gls` writes six of the model's cases at 12 lanes (`centre_spike_back_to_back`, `reset_mid_traffic`,
 `reset_under_backpressure`, `gap_stall_same_a`, `register_map` and `cma_acquire_qpsk`) and runs them on the
