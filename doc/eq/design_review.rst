@@ -213,7 +213,9 @@ design documents as the table says.
      - medium
      - Each decision of a window uses the settings of that window, which travel with its result (stated in
        "Butterfly equalizer interface", section "Requests that meet").
-     - Settings writes in the last beats of a window in the accesses-during-traffic cases.
+     - ``soak_mixed``, whose settings writes run during traffic at random beats, some of them in the last
+       beats of a window, and the correlator's unit testbench, with neighbouring windows whose settings
+       differ.
    * - R17
      - The two documents disagreed on whether the window after a replaced move is tested for degeneracy.
      - low
