@@ -464,9 +464,13 @@ class Soak(Runner):
                 continue
             r = rng.random()
             if r < 0.004:
-                ctrl = int(rng.choice([0x10, 0x11, 0x12, 0x13, 0x14, 0x16, 0x18, 0x00, 0x1C]))
+                # Row centring stays on in most settings, so that its moves meet the rest of the traffic
+                ctrl = int(rng.choice([0x30, 0x31, 0x32, 0x33, 0x34, 0x36, 0x38, 0x10, 0x00, 0x3C]))
                 b.write(em.ADDR_CTRL, ctrl)
                 self.count("ctrl")
+            elif r < 0.005:
+                b.write(em.ADDR_CENTRE, (int(rng.integers(0, 9)) << 8) | int(rng.integers(0, 11)))
+                self.count("centre")
             elif r < 0.006:
                 b.write(em.ADDR_WINDOW, (int(rng.integers(0, 20)) << 8) | int(rng.integers(0, 6)))
                 self.count("window")
@@ -492,7 +496,8 @@ class Soak(Runner):
             elif r < 0.040:
                 b.read(int(rng.choice([em.ADDR_STATUS, em.ADDR_BEAT_COUNT, em.ADDR_ERROR_POWER, em.ADDR_OMEGA,
                                        em.ADDR_WINDOW_COUNT, em.ADDR_LOS_COUNT, em.ADDR_RELOAD_COUNT,
-                                       em.ADDR_DEGEN_COUNT, em.ADDR_CTRL, 0x034, 0xFFC])))
+                                       em.ADDR_DEGEN_COUNT, em.ADDR_SHIFT_COUNT, em.ADDR_CENTROID,
+                                       em.ADDR_CTRL, em.ADDR_CENTRE, 0xFFC])))
                 self.count("read")
             elif r < 0.041:
                 b.write(int(rng.choice([em.ADDR_ID, em.ADDR_STATUS, 0x038])), int(rng.integers(0, 1 << 32)))
