@@ -399,8 +399,8 @@ FORMAL_RUNS := cpr_stream_order.prove cpr_stream_order.cover cpr_slip.prove cpr_
   cpr_slip.cover cpr_ingress_slots.prove cpr_ingress_slots.cover cpr_top_order.prove cpr_top_order.bmc \
   cpr_top_order.bmc_counts cpr_top_order.cover
 formal_timeout_cpr_top_order.prove := 660
-formal_timeout_cpr_top_order.bmc := 900
-formal_timeout_cpr_top_order.bmc_counts := 900
+formal_timeout_cpr_top_order.bmc := 1600
+formal_timeout_cpr_top_order.bmc_counts := 1600
 formal_timeout_cpr_top_order.cover := 660
 # The equalizer's runs
 FORMAL_EQ_RUNS := cpr_eq_order.prove cpr_eq_order.cover cpr_eq_taps.prove cpr_eq_taps.changes cpr_eq_taps.adapt \

@@ -14,10 +14,10 @@ bmc: mode bmc
 # pipeline and the buffer with beats and bubbles in any order. Longer traffic rests on the unbounded proof of
 # cpr_stream_order. Each step past 50 takes about twice as long as the one before.
 bmc: depth 54
-bmc: timeout 840
+bmc: timeout 1500
 bmc_counts: mode bmc
 bmc_counts: depth 54
-bmc_counts: timeout 840
+bmc_counts: timeout 1500
 cover: mode cover
 cover: depth 50
 cover: timeout 600

@@ -220,38 +220,43 @@ tests in `doc/eq/test_plan.rst` and the review findings in `doc/eq/design_review
 
 ### Measured results
 
-Every figure below was measured on the RTL of this version by the make target named in its row.
+Every figure below was measured on the RTL of release 1.1 by the make target named in its row.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Latency | fixed, at most 12 cycles | 7 cycles for every beat (`centre_spike_back_to_back`, `gap_stall_same_a`) | `make test` |
 | Centre spike, noise-free | output equals the input delayed by two symbols | bit-exact in every lane, back to back and with gaps and backpressure | `make test` (`centre_spike_*`) |
-| Accuracy, QPSK and 16QAM | converged output SNR of the RTL within 0.3 dB of the float64 model | RTL minus float64 from -0.02 to -0.16 dB over the ten cases with an SNR target (QPSK -0.02 to -0.06 dB, 16QAM -0.12 to -0.16 dB) | `make test` (`eq_targets.py`) |
-| CMA acquisition, model, 100 random channels | within 3,840 beats on at least 99 of 100, no degenerate end state | 100 of 100 in both the float64 and the bit-true model with row centring on, median 917 and at most 3,392 beats (bit-true), no degenerate end state. No channel ends with the outputs a symbol apart. Rows moved 23 times on 22 channels in the bit-true model and 25 times on 22 channels in the float64 model, all before beat 3,840, and the outputs of every channel end with centroids at most 0.91 tap apart (DGD up to 0.5 symbol). `cma_acquire_qpsk` and `cma_acquire_16qam` converge in the RTL | `make test` (`test_cma_acquisition`) |
-| X-Y delay, model, 100 random channels with DGD up to 0.3 symbol and the tracking runs | outputs on the same symbol on all, no row move after convergence | met. No channel ends with the outputs a symbol apart in either model. Rows moved 13 times on 13 channels in the bit-true model and 17 times on 16 channels in the float64 model, all in windows that end by beat 2,496, and the centroids end at most 0.63 tap apart (0.61 in float64). The twelve tracking runs of each model (three channels, CMA and DD, 50 krad/s and still) end on the same symbol without a move | `make test` (`test_row_centring`) |
-| Polarization rotation of 50 krad/s at 16 GBd | at most 0.5 dB penalty, CMA and DD | at most 0.08 dB in the model (three channels, CMA and DD); 0.03 dB (CMA) and 0.02 dB (DD) in the RTL | `make test` (`pol_rotation_50krad`, `test_targets_model`) |
+| Accuracy, QPSK and 16QAM | converged output SNR of the RTL within 0.3 dB of the float64 model | RTL minus float64 from -0.01 to -0.16 dB over the 14 cases with an SNR target (QPSK -0.01 to -0.06 dB, 16QAM -0.12 to -0.16 dB) | `make test` (`eq_targets.py`) |
+| CMA acquisition, model, 100 random channels | within 3,840 beats on at least 99 of 100, no degenerate end state | 100 of 100 in both the float64 and the bit-true model, median 917 and at most 3,392 beats (bit-true), no degenerate end state. No channel ends with the outputs a symbol apart (DGD up to 0.5 symbol). Rows moved 25 times on 22 channels in each model, all before beat 3,840. `cma_acquire_qpsk` and `cma_acquire_16qam` converge in the RTL | `make test` (`test_cma_acquisition`) |
+| X-Y delay, model, 100 random channels with DGD up to 0.3 symbol and the tracking runs | outputs on the same symbol on all, no row move after convergence | met. No channel ends with the outputs a symbol apart in either model. Rows moved 13 times on 13 channels in the bit-true model and 17 times on 16 channels in the float64 model, all in windows that end by beat 2,496. Aligned pairs end with centroids at most 0.62 tap apart (0.61 in float64), the windows that moved a Y row saw 1.00 to 1.60 taps, and a move changed the moved row's centroid by 1.84 to 2.02 taps. The twelve tracking runs of each model (three channels, CMA and DD, 50 krad/s and still) end on the same symbol without a move | `make test` (`test_row_centring`) |
+| X-Y delay, RTL | outputs on the same symbol | 0 symbols in the four `centring_*` cases: a Y row loaded a symbol late is moved back in the first window, an X row two taps off centre moves both rows, a Y row two symbols late is moved to lag 0 and reinitialized, and 0.3 symbol of DGD with half a sample of sampling offset and a 50 krad/s rotation over 8,000 beats makes no move | `make test` (`centring_*`) |
+| Polarization rotation of 50 krad/s at 16 GBd | at most 0.5 dB penalty, CMA and DD | at most 0.08 dB in the model (three channels, CMA and DD); 0.03 dB (CMA) and 0.03 dB (DD) in the RTL | `make test` (`pol_rotation_50krad`, `test_targets_model`) |
 | DD against CMA, 16QAM, equal step | DD's steady-state SNR above CMA's | +0.76 to +0.94 dB in the bit-true model (three channels); +4.07 dB in the RTL case, whose CMA stretch is shorter | `make test` (`register_switch_cma_dd_16qam`, `test_targets_model`) |
 | DD across frequency offset and linewidth | works at ±Rs/8 and linewidth × T up to 1e-4 | DD converges and ends above its CMA start at offsets of -Rs/8, -Rs/16, 0, +Rs/16 and +Rs/8 with linewidth × T 1e-4 (model) | `make test` (`test_targets_model`) |
-| X-Y output phase difference, modulo a quarter turn | within 3 degrees | at most 0.31 degrees over 100 channels (bit-true model); 0.04 and -0.03 degrees in the RTL cases | `make test` (`retarder_xy_phase`, `random_unitary_xy_phase`, `test_targets_model`) |
-| Mixed use, 30,000 beats | bit-exact against the model, no hang (cycle watchdog) | `soak_mixed` passes with random backpressure, gaps, mode switches, freeze, tap reads and writes, loss of signal, commands and six resets | `make test` |
-| Standard-cell area, 48 lanes | under 0.5 mm2 | 0.384 mm2 (FIR 0.195, correlator 0.112, tracker and error 0.050, tap bank 0.023, output 0.003, ingress 0.002, registers 0.0002), 2.68 million cells | `make eq-synth` |
-| Clock, 48 lanes, slow corner | 360 MHz | met by +19.0 ps with the placement estimate of synthesis (latest path in the tap bank's leakage stage); missed with ideal clocks and no buffer repair by 371 ps in the FIR's product stage and by 42 ps in a CORDIC stage of the tracker (known issues) | `make eq-synth` |
-| Line and branch coverage of `rtl/eq`, cover points | 90 percent each, every cover point | 98.6 percent of lines (1,165 of 1,182) and 95.8 percent of branches (319 of 333) of `rtl/eq`, no exclusions, 40 of 40 cover points | `make coverage` |
-| Formal proofs | stream order with nothing lost or duplicated, one update a window | unbounded: stream order on a skeleton with the real ingress, stall rule and output unit, the port rules of the 12-lane top, and on the tap bank no overlapping pending spans, changes only at report beats, writes and tap resets, and at most one adaptation change a window; bounded to 20 cycles on the 12-lane top: every lane in place, each beat delivered once and in order, latency 7 | `make formal` |
-| Mutants | every deliberate test bug caught, at most two waived | 30 rows across the seven units, 30 caught, none waived | `make mutants` |
+| X-Y output phase difference, modulo a quarter turn | within 3 degrees | at most 0.31 degrees over 100 channels (bit-true model); 0.04 and -0.09 degrees in the RTL cases | `make test` (`retarder_xy_phase`, `random_unitary_xy_phase`, `test_targets_model`) |
+| Mixed use, 30,000 beats | bit-exact against the model, no hang (cycle watchdog) | `soak_mixed` passes with random backpressure, gaps, mode switches with row centring on and off, random centring limits, freeze, tap reads and writes, loss of signal, commands, refused accesses and six resets. Its 2,700 register accesses run while beats stream and complete in the cycle of an accepted beat, in stall cycles and in gap cycles | `make test` |
+| Register accesses during traffic | placed by the accepted-beat count | ten cases (`soak_mixed`, `freeze_tap_read_write`, `pending_tap_write_and_reset`, `register_switch_cma_dd_*`, `modulation_switch`, `gap_stall_same_*`) run their accesses while beats stream, bit-exact against the model, and every cover point of an access completing in an accept, stall or gap cycle, at a window's last beat and at a report beat is hit | `make test` |
+| Standard-cell area, 48 lanes | under 0.5 mm2 | 0.437 mm2 (FIR 0.246, correlator 0.112, tracker and error 0.050, tap bank 0.024, output 0.003, ingress 0.002, registers 0.0003), 3.15 million cells | `make eq-synth` |
+| Clock, 48 lanes, slow corner | 360 MHz | missed by 10.0 ps with the placement estimate of synthesis (in the correlator), and with ideal clocks and no buffer repair by 183.4 ps in the FIR's product stage, 88.0 ps in the correlator, 44.1 ps in a CORDIC stage of the tracker and 39.3 ps in the centroid unit's products (known issue) | `make eq-synth` |
+| Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 957,691 cells from synthesis and 1,074,028 after layout, 0.1431 mm2 at 53.5 percent utilization on a die of 521 µm square. All 1,241,534 nets routed with 0 DRC violations. WC setup +191.3 ps and hold +40.7 ps, BC setup +1048.0 ps and hold +19.8 ps. The run took 2.2 min of synthesis and 25.2 min of layout on 4 threads, with a peak of 12.2 GB in detailed routing | `make eq-pnr` |
+@@EQUIV@@
+@@GLS@@
+@@COV@@
+| Formal proofs | stream order with nothing lost or duplicated, one update a window | unbounded: stream order on a skeleton with the real ingress, stall rule and output unit, the port rules of the 12-lane top, and on the tap bank no overlapping pending spans, changes only at report beats, writes and tap resets, at most one adaptation change and at most one row move a window; bounded to 20 cycles on the 12-lane top, which covers reset, the latency, both buffer entries and seven cycles of gaps and stalls: every lane in place, each beat delivered once and in order, latency 7 | `make formal` |
+@@MUT@@
 
 Per unit, `make eq-synth` gives the following area and worst slack with ideal clocks and no buffer repair. The
-run took 8 minutes on 6 threads and 9 GB.
+run took 6.7 minutes on 4 threads and 10.0 GB.
 
 | Unit | Area (mm2) | Worst slack, ideal clocks |
 | --- | --- | --- |
-| FIR | 0.195 | -371 ps (1,996 endpoints, the product stage, fed by the tap copies of 40 loads a bit) |
-| correlator | 0.112 | +5.2 ps |
-| tracker and error | 0.050 | -42 ps (1 endpoint, the second stage of a θ CORDIC) |
-| tap bank | 0.023 | +53.5 ps |
+| FIR | 0.246 | -183.4 ps (645 endpoints, the product stage, from the tap copies) |
+| correlator | 0.112 | -88.0 ps (4 endpoints, the degeneracy limit's products) |
+| tracker and error | 0.050 | -44.1 ps (1 endpoint, the third stage of a θ CORDIC) |
+| tap bank | 0.024 | -39.3 ps (2 endpoints, the centroid unit's products) |
 | output | 0.003 | met |
 | ingress | 0.002 | met |
-| registers and monitors | 0.0002 | met |
+| registers and monitors | 0.0003 | met |
 
 ### Layout of the equalizer
 
@@ -294,16 +299,26 @@ this checks function and reset behaviour, not timing.
 
 ### Known issues of the equalizer
 
-- With ideal clocks and no buffer repair, the 48-lane netlist misses 360 MHz in the FIR's product stage
-  (-371 ps) and in the second stage of the tracker's θ CORDICs (-42 ps), while the placement estimate of
-  synthesis meets the clock by +19 ps. The FIR's miss is mostly the fanout of the local tap copies, about
-  1.1 ns of slew before the first adder. A second attempt halved the sample fanout and split each product
-  sum into two half-trees, which took the FIR alone from -350 to -276 ps, but in the whole design
-  synthesis spent the time on smaller adders and the figure stayed at -371 ps. The CORDIC is the engine's
-  leaf module, reused unchanged.
+- `make eq-synth` misses 360 MHz in both of its views. The placement estimate of synthesis misses by 10.0 ps
+  in the correlator (a subset tag to the gradient sums). With ideal clocks and no buffer repair the FIR's
+  product stage misses by 183.4 ps, the correlator's degeneracy limit by 88.0 ps, a stage of the tracker's θ
+  CORDIC by 44.1 ps and the centroid unit's products by 39.3 ps. These figures move by up to about 100 ps
+  between runs of logically similar RTL (the correlator met by +5.2 ps and the CORDIC by +61 ps in other
+  runs). Two attempts were made on the FIR in this release. A tap copy for every lane and a sample copy for
+  every lane and output polarization took the FIR from -371 ps to -102 ps in its first whole-design run, and
+  landed. Radix-4 recoding of the samples in the copy stage, with the partial products formed by hand, then
+  met the FIR's product stage by +185 ps in a whole-design run, but the bounded proof of the 12-lane top no
+  longer finished within its time limit, because the recoded products do not fold with the proof's constant
+  taps, and the FIR's placement-estimate figure fell from +45.3 to +5.8 ps, so it did not land. The best
+  figure of the landed FIR is therefore -102 ps. The CORDIC is the engine's leaf module, reused unchanged.
+  The routed 12-lane build meets the clock at both corners (`make eq-pnr`).
 - Before placement the reset tree is not yet buffered, so the floorplan repair of `make eq-pnr` sees false
-  recovery violations on the clears and upsizes gates, as in the engine's layout. The routed
-  result meets recovery and removal at both corners.
+  recovery violations on the clears and upsizes gates, as in the engine's layout. The routed result meets
+  recovery and removal at both corners. The smallest margin of the layout is the BC hold slack (+19.8 ps).
+- As in the engine's check, `make eq-equiv` runs with the glitch rule of the checker off, so glitches on the
+  clock and reset nets are not checked. Gate-level simulation uses cell models without delays.
+- `soak_mixed` makes no row move. Its random tap writes do not leave a row far enough off centre, so moves
+  meeting the rest of the traffic are covered only by the four `centring_*` cases and the model's tests.
 
 ## Known issues
 
