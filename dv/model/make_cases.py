@@ -13,7 +13,7 @@ import channel as ch  # noqa: E402
 import cpr_model as cm  # noqa: E402
 
 CASE_DIR = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
-DEFAULT_OUT = pathlib.Path("/work/build/cases")
+DEFAULT_OUT = pathlib.Path(__file__).resolve().parents[2] / "build" / "cases"
 
 # read-write registers: offset, writable bits, reset value
 RW_REGISTERS = [

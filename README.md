@@ -103,9 +103,9 @@ The longer flows and a few extra checks are run by hand, outside CI:
 | `make test-verilator` | the top-level cases under Verilator, from a random initial state |
 | `make synth` | synthesis of the engine's full 48-lane build at the slow corner, area per unit, slack and filter multiplies |
 | `make eq-synth` | synthesis of the equalizer's 48-lane build at the slow corner, area per unit, slack and products |
-| `make pnr` | synthesis and layout of the 12-lane build at the slow and fast corners, with a check of the flow's reports |
-| `make equiv` | equivalence of a 12-lane netlist (by default the synthesized one, `EQUIV_NETLIST` for the routed one) to its RTL |
-| `make gls` | six 12-lane cases from the model on the RTL and then on a 12-lane netlist (`GLS_NETLIST`), every flip-flop starting at X |
+| `make pnr` | synthesis and layout of the engine's 12-lane build at the slow and fast corners, with a check of the flow's reports |
+| `make equiv` | equivalence of the engine's 12-lane netlist (by default the synthesized one, `EQUIV_NETLIST` for the routed one) to its RTL |
+| `make gls` | six of the engine's 12-lane cases on the RTL and then on a 12-lane netlist (`GLS_NETLIST`), every flip-flop starting at X |
 | `make eq-pnr` | synthesis and layout of the equalizer's 12-lane build at the slow and fast corners, with the same check of the flow's reports |
 | `make eq-equiv` | equivalence of the equalizer's 12-lane netlist (by default the one the router starts from, `EQ_EQUIV_NETLIST` for the routed one) to its RTL |
 | `make eq-gls` | six of the equalizer's 12-lane cases on the RTL and then on a 12-lane netlist (`EQ_GLS_NETLIST`), every flip-flop starting at X |
@@ -115,7 +115,8 @@ The tools behind each step and their versions are listed in [tools/README.rst](t
 
 ## Measured results
 
-Every figure below was measured on the RTL of release 1.0, by the make target named in its row.
+The engine's RTL has not changed since release 1.0. Every figure below was measured on it by the make target
+named in its row, in the release run of 1.0 unless the row says that it was rerun for release 1.1.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -133,9 +134,9 @@ Every figure below was measured on the RTL of release 1.0, by the make target na
 | Standard-cell area, 48 lanes | under 0.45 mm2 | 0.2463 mm2 (filter 0.120), 1.69 million cells | `make synth` |
 | Filter multiplies | at most 10 per symbol per polarization | 7.08 (680 a beat, 14.17 per lane for both polarizations) | `make synth` |
 | Clock, 48 lanes, slow corner | 360 MHz | met by +7.0 ps with the placement estimate of synthesis, missed by 270 ps with ideal clocks and no buffer repair (known issue) | `make synth` |
-| Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 403,368 cells from synthesis and 455,343 after layout, 0.0637 mm2 at 58.7 percent utilization. All 526,283 nets routed with 0 DRC violations. WC setup +290.0 ps and hold +51.8 ps, BC setup +1006.6 ps and hold +20.1 ps. These figures come from a run of `make pnr` on the release RTL, which has not changed since 1.0, and equal those of the release run. It took 1.3 min of synthesis and 27.5 min of layout on 4 threads, on a machine shared with another layout | `make pnr` |
+| Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 403,368 cells from synthesis and 455,343 after layout, 0.0637 mm2 at 58.7 percent utilization. All 526,283 nets routed with 0 DRC violations. WC setup +290.0 ps and hold +51.8 ps, BC setup +1006.6 ps and hold +20.1 ps. These figures were rerun for release 1.1 and equal those of the release run of 1.0. It took 1.3 min of synthesis and 27.5 min of layout on 4 threads, on a machine shared with another layout | `make pnr` |
 | Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 28 minutes on 8 threads, on a machine shared with other runs | `make equiv` (`EQUIV_NETLIST=build/pnr/out/cpr_top_layout.v EQUIV_STAGES=build/pnr/out/stages`) |
-| Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`) pass on the RTL and on the routed netlist (455,343 cells), every flip-flop starting at X. The testbench checks that every control output, the output beat's flags and lane vectors included, is known once reset is released. In a run of `make gls` on the routed netlist of the layout above and on the release RTL, which has not changed since 1.0, 14 of 14 checks passed in 68 s on 4 jobs. `regs_all` and `regs_new`, named in `GLS_CASES`, also pass on both (6 of 6 checks) | `make gls` (`GLS_NETLIST=build/pnr/out/cpr_top_layout.v`) |
+| Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`) pass on the RTL and on the routed netlist (455,343 cells), every flip-flop starting at X. The testbench checks that every control output, the output beat's flags and lane vectors included, is known once reset is released. Rerun for release 1.1 on the routed netlist of the layout above, 14 of 14 checks passed in 68 s on 4 jobs. `regs_all` and `regs_new`, named in `GLS_CASES`, also pass on both (6 of 6 checks) | `make gls` (`GLS_NETLIST=build/pnr/out/cpr_top_layout.v`) |
 | Mixed use, 30,000 beats a case | bit-exact against the model, no hang (cycle watchdog) | both soak cases pass, each with random backpressure and gaps, settings, APPLY, CANCEL, RESTART, CLEAR, refused accesses and six resets | `make test` (`soak_random_mix_*`) |
 | Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,559 of 1,601), 96.2 percent of branches (754 of 784), no exclusions, 29 of 29 cover points | `make coverage` |
 | Formal proofs | lane order, nothing lost or duplicated, at most one correction per pilot | unbounded: stream order on the 4-lane skeleton, the pilot judgement at 12 and 48 lanes, the ingress slots at 48 lanes and the port rules of the 12-lane top; bounded to 54 cycles on the 12-lane top: each beat delivered exactly once, in order, lanes in place, and within 38 cycles while `out_ready` is high (known issue) | `make formal` |
@@ -240,7 +241,7 @@ Every figure below was measured on the RTL of release 1.1 by the make target nam
 | Clock, 48 lanes, slow corner | 360 MHz | missed by 10.0 ps with the placement estimate of synthesis (in the correlator), and with ideal clocks and no buffer repair by 183.4 ps in the FIR's product stage, 88.0 ps in the correlator, 44.1 ps in a CORDIC stage of the tracker and 39.3 ps in the centroid unit's products (known issue) | `make eq-synth` |
 | Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 957,691 cells from synthesis and 1,074,028 after layout, 0.1431 mm2 at 53.5 percent utilization on a die of 521 µm square. All 1,241,534 nets routed with 0 DRC violations. WC setup +191.3 ps and hold +40.7 ps, BC setup +1048.0 ps and hold +19.8 ps. The run took 2.2 min of synthesis and 25.2 min of layout on 4 threads, with a peak of 12.2 GB in detailed routing | `make eq-pnr` |
 @@EQUIV@@
-@@GLS@@
+| Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`centre_spike_back_to_back`, `reset_mid_traffic`, `reset_under_backpressure`, `gap_stall_same_a`, `register_map`, `cma_acquire_qpsk`) pass on the RTL and on the routed netlist of the layout above (1,074,028 cells), every flip-flop starting at X. A monitor bound to the top checks that `in_ready_o`, `out_valid_o`, PREADY, PSLVERR at the end of an access, PRDATA at the end of a read and every lane of a valid output beat are known once reset is released. 16 of 16 checks passed, the netlist runs in 106 s with two at a time | `make eq-gls` (`EQ_GLS_NETLIST=build/eq/pnr/out/cpr_eq_top_layout.v`) |
 @@COV@@
 | Formal proofs | stream order with nothing lost or duplicated, one update a window | unbounded: stream order on a skeleton with the real ingress, stall rule and output unit, the port rules of the 12-lane top, and on the tap bank no overlapping pending spans, changes only at report beats, writes and tap resets, at most one adaptation change and at most one row move a window; bounded to 20 cycles on the 12-lane top, which covers reset, the latency, both buffer entries and seven cycles of gaps and stalls: every lane in place, each beat delivered once and in order, latency 7 | `make formal` |
 @@MUT@@
