@@ -742,6 +742,7 @@ module cpr_eq_taps #(
       localparam int unsigned Above = (tap + MoveTaps < Taps) ? Index + MoveTaps : Index;
       localparam int unsigned Below = (tap >= MoveTaps) ? Index - MoveTaps : Index;
       cplx_acc_t expected;
+      cplx_acc_t expected_q;
 
       always_comb begin
         expected = pending_set_q[Index];
@@ -754,11 +755,16 @@ module cpr_eq_taps #(
         end
       end
 
+      // The expected value is registered here rather than taken with $past, which Verilator evaluated
+      // from the wrong side of the edge for this combinational value
+      always_ff @(posedge clk_i) begin
+        expected_q <= expected;
+      end
+
       a_move_result :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       form_stage_q[StageMove] |=> pending_set_q[Index] == $past(
-          expected
-      ));
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+          form_stage_q[StageMove]
+      ) |-> pending_set_q[Index] == expected_q);
     end
   end
 
