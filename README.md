@@ -138,9 +138,9 @@ named in its row, in the release run of 1.0 unless the row says that it was reru
 | Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 28 minutes on 8 threads, on a machine shared with other runs | `make equiv` (`EQUIV_NETLIST=build/pnr/out/cpr_top_layout.v EQUIV_STAGES=build/pnr/out/stages`) |
 | Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`) pass on the RTL and on the routed netlist (455,343 cells), every flip-flop starting at X. The testbench checks that every control output, the output beat's flags and lane vectors included, is known once reset is released. Rerun for release 1.1 on the routed netlist of the layout above, 14 of 14 checks passed in 68 s on 4 jobs. `regs_all` and `regs_new`, named in `GLS_CASES`, also pass on both (6 of 6 checks) | `make gls` (`GLS_NETLIST=build/pnr/out/cpr_top_layout.v`) |
 | Mixed use, 30,000 beats a case | bit-exact against the model, no hang (cycle watchdog) | both soak cases pass, each with random backpressure and gaps, settings, APPLY, CANCEL, RESTART, CLEAR, refused accesses and six resets | `make test` (`soak_random_mix_*`) |
-| Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,559 of 1,601), 96.2 percent of branches (754 of 784), no exclusions, 29 of 29 cover points | `make coverage` |
+| Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,559 of 1,601), 96.2 percent of branches (754 of 784), no exclusions, 29 of 29 cover points, rerun for release 1.1 | `make coverage` |
 | Formal proofs | lane order, nothing lost or duplicated, at most one correction per pilot | unbounded: stream order on the 4-lane skeleton, the pilot judgement at 12 and 48 lanes, the ingress slots at 48 lanes and the port rules of the 12-lane top; bounded to 54 cycles on the 12-lane top: each beat delivered exactly once, in order, lanes in place, and within 38 cycles while `out_ready` is high (known issue) | `make formal` |
-| Mutants | every deliberate test bug caught, at most two waived | 40 rows: 39 caught, 1 waived as equivalent (`wiener.1.1`, reason in the table). Six of the rows were drawn in parts of the slip corrector (pilot judgement, confirmation, margin test, quadrant update) and of the filter's beat loop (start select, saturation), and were run alone by the mutant script's `run --ids`. The other 34 outcomes are from the release run | `make mutants` |
+| Mutants | every deliberate test bug caught, at most two waived | 40 rows: 39 caught, 1 waived as equivalent (`wiener.1.1`, reason in the table). Six of the rows, added for release 1.1, were drawn in parts of the slip corrector (pilot judgement, confirmation, margin test, quadrant update) and of the filter's beat loop (start select, saturation). All 40 were rerun for release 1.1 | `make mutants` |
 
 Per unit, `make synth` gives the following area and worst slack with ideal clocks and no buffer repair. The
 run took 4.3 minutes on 8 threads.
@@ -242,9 +242,9 @@ Every figure below was measured on the RTL of release 1.1 by the make target nam
 | Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 957,691 cells from synthesis and 1,074,028 after layout, 0.1431 mm2 at 53.5 percent utilization on a die of 521 µm square. All 1,241,534 nets routed with 0 DRC violations. WC setup +191.3 ps and hold +40.7 ps, BC setup +1048.0 ps and hold +19.8 ps. The run took 2.2 min of synthesis and 25.2 min of layout on 4 threads, with a peak of 12.2 GB in detailed routing | `make eq-pnr` |
 | Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 20 minutes on 8 threads with the relaxed rule, under which an x of the RTL may take any value in the netlist. With the strict rule of the engine's check the run ended without an answer after 48 minutes (exit 2), which fails (known issue) | `make eq-equiv EQUIV_GOLDEN_X=dont_care` (`EQ_EQUIV_NETLIST=build/eq/pnr/out/cpr_eq_top_layout.v EQ_EQUIV_STAGES=build/eq/pnr/out/stages`) |
 | Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`centre_spike_back_to_back`, `reset_mid_traffic`, `reset_under_backpressure`, `gap_stall_same_a`, `register_map`, `cma_acquire_qpsk`) pass on the RTL and on the routed netlist of the layout above (1,074,028 cells), every flip-flop starting at X. A monitor bound to the top checks that `in_ready_o`, `out_valid_o`, PREADY, PSLVERR at the end of an access, PRDATA at the end of a read and every lane of a valid output beat are known once reset is released. 16 of 16 checks passed, the netlist runs in 106 s with two at a time | `make eq-gls` (`EQ_GLS_NETLIST=build/eq/pnr/out/cpr_eq_top_layout.v`) |
-@@COV@@
+| Line and branch coverage of `rtl/eq`, cover points | 90 percent each, every cover point | 98.9 percent of lines (1,469 of 1,486) and 95.6 percent of branches (413 of 432) of `rtl/eq`, no exclusions, 53 of 53 cover points | `make coverage` |
 | Formal proofs | stream order with nothing lost or duplicated, one update a window | unbounded: stream order on a skeleton with the real ingress, stall rule and output unit, the port rules of the 12-lane top, and on the tap bank no overlapping pending spans, changes only at report beats, writes and tap resets, at most one adaptation change and at most one row move a window; bounded to 20 cycles on the 12-lane top, which covers reset, the latency, both buffer entries and seven cycles of gaps and stalls: every lane in place, each beat delivered once and in order, latency 7 | `make formal` |
-@@MUT@@
+| Mutants | every deliberate test bug caught, at most two waived | 40 rows across the seven units and the centroid unit, 39 caught, 1 waived as equivalent (`eq_taps.4.3`, reason in the table) | `make mutants` |
 
 Per unit, `make eq-synth` gives the following area and worst slack with ideal clocks and no buffer repair. The
 run took 6.7 minutes on 4 threads and 10.0 GB.
