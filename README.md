@@ -78,14 +78,11 @@ Each check leaves its log under `build/results/`, and each step its wall and pro
 `build/results/steps/`. A failing test listed in `dv/known_issues.txt` or `dv/eq/known_issues.txt` is
 reported but does not fail the run.
 
-Run one lane at a time on an 8-core machine shared with other jobs, the lanes of this version took 0.7
-minutes (lint and unit testbenches), 4.6 (model self-tests), 8.9 (engine), 9.1 (equalizer) and 12.7
-(proofs, three at a time), 36 minutes in all, and ended with 409 passed and 1 failed, the failure being the
-engine's listed known issue. From the processor time and the parallelism of each step, the five lanes
-together should take about 12 minutes on 8 cores, so `make ci` should end well within the 45 minutes that CI
-aims at.
-A whole `.ci/run` of this version has not been timed yet. The engine's checks alone took 20 minutes (1,187
-s) in the release run.
+In a clean clone of release 1.1 with an empty HOME, `.ci/run` took 25 minutes (1,509 s) on 8 cores, within
+the 45 minutes that CI aims at, and ended with 439 passed and 1 failed, the failure being the engine's listed
+known issue. An equivalence check of 8 threads ran on the same machine for the first 17 minutes of it. The
+engine's checks alone took 20 minutes in the release run of 1.0, and the two blocks took 51 minutes before
+the checks ran in lanes.
 
 | Target | What it runs |
 | --- | --- |
