@@ -1,0 +1,311 @@
+Dispersion compensator interface
+================================
+
+The compensator removes the chromatic dispersion of the fibre from the sample stream of one subcarrier. It
+takes 96 X and 96 Y samples a beat, filters both polarizations with the same frequency response by
+overlap-save (N = 128 point transforms, P = 32 samples of overlap) and hands on 96 X and 96 Y samples a beat
+a fixed number of cycles later. Software fills the coefficient bank, directly or through the built-in chirp
+generator, over a 32-bit APB4 port. The output values are defined bit for bit in "Dispersion compensator
+design" (section "Arithmetic"), and a bit-true model of that section gives the expected output of each test.
+
+Ports
+-----
+
+The top (``cpr_cd_top``) takes one configuration struct and three type parameters. The defaults give the
+full build. The layout build (``cpr_cd_top_layout``) uses ``CPR_CD_CFG_LAYOUT`` and ``beat_layout_t``.
+
+================ ================================== ============================================================
+Parameter        Default                            Meaning
+================ ================================== ============================================================
+``CFG``          ``cpr_cd_pkg::CPR_CD_CFG_DEFAULT`` ``samples`` (M) 96, ``points`` (N) 128, ``history`` (P) 32
+``beat_t``       ``cpr_cd_beat_pkg::beat_t``        input and output beat
+``apb_req_t``    ``cpr_cd_beat_pkg::apb_req_t``     APB4 request
+``apb_resp_t``   ``cpr_cd_beat_pkg::apb_resp_t``    APB4 response
+================ ================================== ============================================================
+
+The layout configuration has M = 24, N = 32 and P = 8. Every build has P = N/4 and M = N - P, and N is 128
+or 32.
+
+================ ========= ============== ==================================================================
+Port             Direction Type           Description
+================ ========= ============== ==================================================================
+``clk_i``        in        logic          the single clock, 360 MHz
+``rst_ni``       in        logic          asynchronous reset, active low
+``in_valid_i``   in        logic          input beat valid
+``in_ready_o``   out       logic          input beat ready
+``in_beat_i``    in        beat_t         input beat
+``out_valid_o``  out       logic          output beat valid
+``out_ready_i``  in        logic          output beat ready
+``out_beat_o``   out       beat_t         output beat
+``apb_req_i``    in        apb_req_t      APB4 request (PADDR, PPROT, PSEL, PENABLE, PWRITE, PWDATA, PSTRB)
+``apb_resp_o``   out       apb_resp_t     APB4 response (PREADY, PRDATA, PSLVERR)
+================ ========= ============== ==================================================================
+
+Beats
+~~~~~
+
+A beat is a packed struct ``{y, x}`` of two arrays ``cplx8_t [M-1:0]``, sample 0 the oldest and in the least
+significant position. ``cplx8_t`` is ``{re, im}`` with two signed 8-bit fields. The full build's beat is
+3,072 bits wide. Input and output beats have the same type.
+
+Samples are numbered in the order they were accepted, so sample j of the m-th accepted beat (m = 0, 1, ...
+from reset) is sample n = Mm + j of its polarization. Every sample before the first accepted beat counts as
+zero.
+
+Output relation
+---------------
+
+Each polarization is filtered alone, with the same coefficients for X and Y. For beat m the compensator forms
+the block of N samples x(Mm - P) to x(Mm + M - 1), takes its N-point DFT, multiplies bin k by the active
+bank's coefficient H(k), takes the inverse DFT and keeps outputs P to N - 1 as output samples 0 to M - 1 of
+beat m. Up to rounding, output sample n of a polarization is therefore
+
+    y(n) = sum over i = 0 to P of h(i) x(n - i),   h = IDFT(H),
+
+provided that h(i) is small for i > P. Taps beyond P wrap around the block and reach samples of the same
+beat that lie later in time, differently for each sample position, so the coefficients must keep the
+response inside P + 1 taps. The band window of the chirp generator does this for the specified range.
+
+The arithmetic is fixed point, and "Dispersion compensator design", section "Arithmetic", gives every
+rounding. Only the last step saturates, to 8 bits, and saturated components are counted in ``SAT_COUNT``.
+No internal value wraps for any input and any bank whose components lie within the coefficient range.
+
+After reset the bank holds the pure delay H(k) = exp(-j 2π (P/2) f_k / N), so output sample n equals input
+sample n - P/2 (n - 16 in the full build, n - 4 in the layout build) to within one LSB. The difference comes
+from the rounding of the transforms and is reproduced by the bit-true model.
+
+Stream protocol
+---------------
+
+A beat is accepted in a cycle where ``in_valid_i`` and ``in_ready_o`` are both high, and delivered in a cycle
+where ``out_valid_o`` and ``out_ready_i`` are both high. ``in_valid_i`` may fall again without a transfer.
+``out_valid_o`` stays high and ``out_beat_o`` stable until the beat is delivered. The downstream block may
+hold ``out_ready_i`` low until it sees ``out_valid_o``.
+
+The compensator is one pipeline that advances as a whole. In an *advancing cycle* every stage moves one slot
+on, and a cycle without an accepted beat sends a bubble. ``in_ready_o`` is high exactly in the advancing
+cycles. A beat accepted in an advancing cycle t is presented on ``out_valid_o`` in cycle t + 17 of the full
+build and t + 13 of the layout build, counting only advancing cycles, unless an older beat is still waiting
+in the output buffer (``cpr_cd_pkg::latency``, within the specification's limit of 24).
+
+The output stage is a two-entry buffer. The pipeline stops in a cycle if, and only if, the buffer held two
+beats at the end of the previous cycle. A low ``out_ready_i`` with an empty or half-full buffer costs nothing.
+Gaps and stalls lose, duplicate or reorder nothing, and because the history and every monitor advance only on
+accepted beats, the output depends only on the accepted samples and on the bank that filters each beat.
+
+Coefficients
+------------
+
+Banks
+~~~~~
+
+The *active bank* holds N complex coefficients H(0) to H(N - 1), one per DFT bin, and filters the stream. The
+*shadow bank* has the same size and is never read by the data path. Software writes the shadow bank through
+``COEF_DATA`` or has the chirp generator fill it, and ``COMMAND.APPLY`` copies the whole shadow bank into the
+active bank. Both banks can be read.
+
+A coefficient is a pair of signed 12-bit parts with unity at 2^10. Each part must lie within [-1024, 1024],
+which is the *coefficient range*. A write outside it is refused, so every bank is always within range.
+
+Bin k holds frequency f_k = k for k < N/2 and f_k = k - N for k >= N/2, in units of the bin spacing
+fs/N, where fs is the sample rate.
+
+Chirp and band window
+~~~~~~~~~~~~~~~~~~~~~
+
+The chirp generator writes
+
+    H(k) = W(f_k) exp(j 2π (a f_k^2 + b f_k)),   b = -P/(2N) turns per bin,
+
+into the shadow bank. The linear term delays the stream by P/2 samples, which centres the response in the
+P + 1 taps. The chirp a, in turns per squared bin, is ``CHIRP`` / 2^32 as a signed number.
+
+A fibre of accumulated dispersion D·L (ps/nm) at wavelength λ multiplies the spectrum of the field by
+exp(-jπ D L λ^2 f^2 / c) at baseband frequency f. The compensator applies the inverse, so
+
+    a = D L λ^2 fs^2 / (2 c N^2),
+
+positive for the positive D·L of standard single-mode fibre. For example 5,000 ps/nm at 1550 nm, fs = 32 GS/s
+(16 GBd at two samples per symbol) and N = 128 gives a = 1.2522e-3, so ``CHIRP`` = 5,378,022. The layout
+build's N = 32 gives 16 times that. The bit-true phase is exact, so a only has to be rounded once, into
+``CHIRP``.
+
+The band window W keeps the chirp to the signal band. Across the whole sampled band the chirp's group delay
+spans far more than P samples (about 40 samples at 5,000 ps/nm in the full build), and the taps it would put
+beyond P wrap around the block. W is one for |f| <= E, where E is ``EDGE``, follows a short raised-cosine
+taper over the next three bins (weights 219/256, 128/256 and 37/256 at |f| = E + 1, E + 2, E + 3) and is zero
+from E + 4 on. Software sets E to the last bin inside the signal band, E = ceil((1 + ρ) Rs / 2 / (fs/N)) for
+symbol rate Rs and roll-off ρ, which is 36 for ρ = 0.1 and 39 for ρ = 0.2 at 16 GBd in the full build. Within
+that band the group delay spreads over about 25 samples at ±5,000 ps/nm, which leaves room inside P = 32 for
+the taper's ringing. An ``EDGE`` of N/2 or more sets W to one everywhere, and with ``CHIRP`` = 0 the generator
+then writes the reset bank, the pure delay.
+
+The specified range is ±5,000 ps/nm at 16 GBd, two samples per symbol and a roll-off up to 0.2, with E set as
+above. Lower symbol rates need fewer samples of spread, because the spread scales with the square of the
+symbol rate.
+
+GENERATE
+~~~~~~~~
+
+A ``COMMAND.GENERATE`` write that is not refused starts the generator with the values of ``CHIRP`` and
+``EDGE`` in that cycle. ``STATUS.BUSY`` reads 1 from the next cycle for N + 4 cycles, so a GENERATE
+completing in cycle t leaves BUSY high in cycles t + 1 to t + N + 4 and low from t + N + 5. The generator runs
+whether or not beats stream. When BUSY falls, the shadow bank holds the generated coefficients, written in an
+order that is not specified. While BUSY is high, a write or read of the shadow bank through ``COEF_DATA``, an
+APPLY and another GENERATE are refused. Writes of ``CHIRP`` and ``EDGE`` are accepted and reach the next
+GENERATE.
+
+APPLY
+~~~~~
+
+A ``COMMAND.APPLY`` write that is not refused tags one pipeline slot: the slot that enters the pipeline in
+the first advancing cycle from the cycle in which the write completes, whether that slot holds a beat or a
+bubble. A write completing in the cycle in which a beat is accepted therefore tags that beat, and the beat is
+filtered with the new bank. When the tagged slot reaches the spectral multiply, the active bank is loaded
+from the shadow bank, so every beat accepted before the tagged slot is filtered by the old bank and every
+later beat by the new one, each by exactly one bank.
+
+The load happens at the end of the eighth advancing cycle of the full build (the sixth of the layout build),
+counting the cycle that takes the tag as the first (``cpr_cd_pkg::load_delay``). Bubbles advance too, so the
+load does not wait for traffic, and only a full output buffer delays it. ``STATUS.PENDING`` reads 1 from the
+cycle after the APPLY write through the cycle of the load. With the pipeline advancing in every cycle, an
+APPLY completing in cycle t loads at the end of cycle t + 7 and PENDING reads 0 again from cycle t + 8. While
+PENDING is high, a write of the shadow bank, a GENERATE and another APPLY are refused. Reads of either bank
+are allowed and show the banks as they stand, so a read of the active bank in the cycle of the load returns
+the old coefficient.
+
+Registers
+---------
+
+The register port is a 32-bit APB4 slave. It answers every access with ``PREADY`` high in its access phase,
+except in reset. ``PADDR`` is a byte address and its two low bits are ignored. ``PPROT`` is ignored. Writes
+honour ``PSTRB``, and a byte lane whose strobe is low keeps its old value, except for ``COEF_DATA`` (see
+below). Reserved bits read as zero and ignore writes. A refused access answers ``PSLVERR``, changes nothing
+and reads as zero.
+
+Register map
+~~~~~~~~~~~~
+
+=========== ================= ====== ====================================================================
+Offset      Name              Access Description
+=========== ================= ====== ====================================================================
+0x000       ``ID``            RO     block and revision, 0x4344_4310
+0x004       ``COMMAND``       WO     APPLY, GENERATE and counter clear, reads as zero
+0x008       ``CHIRP``         RW     chirp a of the generator
+0x00C       ``EDGE``          RW     band edge E of the generator
+0x010       ``POWER_WINDOW``  RW     length of the input power window
+0x020       ``COEF_INDEX``    RW     bank and bin reached through ``COEF_DATA``
+0x024       ``COEF_DATA``     RW     coefficient at ``COEF_INDEX``
+0x030       ``STATUS``        RO     generator busy, apply pending, started
+0x034       ``BEAT_COUNT``    RO     accepted beats since reset, modulo 2^32
+0x038       ``SAT_COUNT``     RO     saturated output components
+0x040       ``POWER_X``       RO     X input power of the last complete window
+0x044       ``POWER_Y``       RO     Y input power of the last complete window
+0x048       ``POWER_COUNT``   RO     complete power windows since reset, modulo 2^32
+=========== ================= ====== ====================================================================
+
+Fields
+~~~~~~
+
+================= ====== =========== ========== ================================================================
+Register          Bits   Field       Reset      Description
+================= ====== =========== ========== ================================================================
+``ID``            31:8   BLOCK       0x434443   the block ("CDC")
+``ID``            7:4    MAJOR       1          major revision
+``ID``            3:0    MINOR       0          minor revision
+``COMMAND``       0      APPLY       0          copy the shadow bank into the active bank (see "APPLY")
+``COMMAND``       1      GENERATE    0          run the chirp generator (see "GENERATE")
+``COMMAND``       2      CLEAR       0          clear ``SAT_COUNT``
+``CHIRP``         31:0   CHIRP       0          a in 2^-32 turn per squared bin, signed
+``EDGE``          7:0    EDGE        N/2        E in bins, values above N/2 act as N/2
+``POWER_WINDOW``  3:0    LOG         10         2^LOG accepted beats a window, values above 10 act as 10
+``COEF_INDEX``    7:0    INDEX       0          bin k. An index of N or more makes ``COEF_DATA`` answer
+                                                ``PSLVERR``
+``COEF_INDEX``    16     ACTIVE      0          1 selects the active bank, 0 the shadow bank
+``COEF_DATA``     15:0   RE          \-         real part, the 12-bit value sign-extended
+``COEF_DATA``     31:16  IM          \-         imaginary part, the 12-bit value sign-extended
+``STATUS``        0      BUSY        0          the generator runs
+``STATUS``        1      PENDING     0          an APPLY waits for its load
+``STATUS``        2      STARTED     0          a beat has been accepted since reset
+``BEAT_COUNT``    31:0   COUNT       0          accepted beats
+``SAT_COUNT``     31:0   COUNT       0          saturated output components, saturating at 2^32 - 1
+``POWER_X``       31:0   POWER       0          sum of re^2 + im^2 over the X samples of the window
+``POWER_Y``       31:0   POWER       0          the same for Y
+``POWER_COUNT``   31:0   COUNT       0          complete windows
+================= ====== =========== ========== ================================================================
+
+``COMMAND`` bits are actions, so a write with all three bits low does nothing, and so does a write whose
+``PSTRB[0]`` is low. ``CLEAR`` can be combined with either command, and it is refused with it.
+
+A ``COEF_DATA`` read returns the entry at ``COEF_INDEX.INDEX`` of the selected bank. A write stores RE and IM
+in the shadow bank at that index. After every ``COEF_DATA`` access that is not refused, INDEX steps to the next
+bin, from N - 1 back to 0, so a bank is read or written with one ``COEF_INDEX`` write and N data accesses.
+
+Refused accesses
+~~~~~~~~~~~~~~~~
+
+These accesses answer ``PSLVERR``:
+
+* any access to an offset not in the map, and any write to ``ID``, ``STATUS``, ``BEAT_COUNT``,
+  ``SAT_COUNT``, ``POWER_X``, ``POWER_Y`` or ``POWER_COUNT``
+* a ``COMMAND`` write with APPLY and GENERATE both set
+* a ``COMMAND`` write with APPLY or GENERATE set while BUSY or PENDING is high
+* a ``COEF_DATA`` access while INDEX is N or more
+* a ``COEF_DATA`` write with ACTIVE set, with ``PSTRB`` other than 0xF, while BUSY or PENDING is high, or
+  with RE or IM, read as a signed 16-bit number, outside [-1024, 1024]
+* a ``COEF_DATA`` read with ACTIVE clear while BUSY is high
+
+Monitors
+~~~~~~~~
+
+``BEAT_COUNT`` and ``STATUS.STARTED`` change at the end of the cycle in which a beat is accepted.
+
+``SAT_COUNT`` counts output components (each I and each Q of X and Y) that saturated in rounding. A beat's
+count is added at the end of the advancing cycle in which it enters the output buffer, which is its
+(latency)-th advancing cycle counting the acceptance as the first. With the pipeline advancing in every
+cycle, a beat accepted in cycle t is counted at the end of cycle t + 16 of the full build.
+
+The input power is summed over windows of 2^LOG accepted beats, where LOG is ``POWER_WINDOW.LOG`` as it stands
+when the window's first beat is accepted. Window 0 starts with the first beat accepted after reset, and each
+window starts with the beat after the last beat of the one before. When the last beat of a window is accepted
+in cycle t, ``POWER_X``, ``POWER_Y`` and ``POWER_COUNT`` change together at the end of cycle t + 2, so a read
+completing in cycle t + 3 or later sees the new window, and one completing earlier sees the previous one. With
+LOG = 10 the sums reach at most 3 x 2^30 in the full build and do not wrap.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+============================================================== ============================================
+Case                                                           Outcome
+============================================================== ============================================
+APPLY in the cycle of an accepted beat                         that beat is the first filtered by the new
+                                                               bank
+APPLY in a cycle in which the pipeline is stopped              the slot of the next advancing cycle is
+                                                               tagged
+APPLY with the input idle                                      a bubble is tagged, and the load happens
+                                                               after the stated advancing cycles
+read of the active bank in the cycle of the load               the old coefficient
+shadow write, GENERATE or APPLY in the cycle of the load       refused, PENDING is still high
+shadow write, GENERATE or APPLY in the cycle after the load    accepted
+GENERATE, APPLY or shadow access in the last BUSY cycle        refused
+``CLEAR`` in the cycle in which a beat's count is added        ``SAT_COUNT`` holds that beat's count
+``POWER_WINDOW`` write inside a window                         takes effect at the next window
+``POWER_WINDOW`` write in the cycle of a window's first beat   that window uses the new value
+``CHIRP`` or ``EDGE`` write while BUSY                         accepted, used by the next GENERATE
+``COEF_INDEX`` write while BUSY or PENDING                     accepted
+============================================================== ============================================
+
+Reset
+-----
+
+``rst_ni`` resets every control register asynchronously, and its release is synchronized inside the
+compensator with two flip-flops. While the compensator is in reset ``in_ready_o``, ``out_valid_o`` and
+``PREADY`` are low, and no transfer is accepted. ``in_ready_o`` and ``PREADY`` go high after the third rising
+edge of ``clk_i`` that follows the rise of ``rst_ni``, and a beat or an APB access presented in that first
+cycle is accepted. An APB access under way while the compensator is in reset is held by the low ``PREADY``
+and completes in that first cycle.
+
+A reset loses the beats in flight and a running generation, returns every register, counter and both banks to
+their reset values (the pure delay) and clears the history, so the first beat after reset sees P zero samples
+before it. The data path registers are not reset, and they carry nothing that reaches the outputs after the
+first latency advancing cycles.

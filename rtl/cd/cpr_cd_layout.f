@@ -1,0 +1,2 @@
+-F cpr_cd.f
+cpr_cd_top_layout.sv
