@@ -119,11 +119,12 @@ N = 32 forward  8      11, 13 / 15, 13                      14
 N = 32 inverse  15     16, 14 / 15, 15                      15
 =============== ====== ==================================== ==================================================
 
-A first run of this arithmetic in NumPy, with a band-limited random signal of rms 16 per component (1/8 of
-full scale) and ±5,000 ps/nm of dispersion, put the error of the 8-bit output against a float64 overlap-save
-of the same block at 34 dB below the output signal, and 39 dB at rms 32. Most of it is the output rounding
-itself. In the reset state the output equals the input delayed by P/2 samples in 99.85 percent of the
-components of full-scale random input, and never differs by more than one LSB.
+With this schedule the bit-true model puts the output's error against a float64 overlap-save of the same
+blocks at 33.5 to 33.8 dB below the signal for input at 1/8 of full scale and 39.5 to 39.8 dB at 1/4, over
+QPSK and 16QAM, ±5,000 ps/nm and both roll-offs (``make cd-test-model``). Most of it is the output rounding
+itself, which alone would allow 34.9 dB at 1/8 of full scale. In the reset state the output equals the input
+delayed by P/2 samples to within one LSB, and exactly in all but a few components in 10,000 of full-scale
+random input.
 
 Chirp generator
 ~~~~~~~~~~~~~~~
@@ -217,5 +218,5 @@ Area
 
 The estimate for the full build, before synthesis, is about 0.2 mm2 of standard cells against the limit of
 0.3 mm2. The four transforms take about half of it and the 256 general complex multiplies of the spectral
-multiply about a third. The pipeline holds about 120,000 flip-flops, most of them in the transform stages,
+multiply about a third. The pipeline holds about 130,000 flip-flops, most of them in the transform stages,
 and the two banks add 6,144. ``make cd-synth`` reports the area per unit and the twiddle count.

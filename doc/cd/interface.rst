@@ -63,8 +63,12 @@ beat m. Up to rounding, output sample n of a polarization is therefore
     y(n) = sum over i = 0 to P of h(i) x(n - i),   h = IDFT(H),
 
 provided that h(i) is small for i > P. Taps beyond P wrap around the block and reach samples of the same
-beat that lie later in time, differently for each sample position, so the coefficients must keep the
-response inside P + 1 taps. The band window of the chirp generator does this for the specified range.
+beat that lie later in time, differently for each sample position, so the coefficients should keep the
+response inside P + 1 taps. The band window of the chirp generator keeps most of it there, but not all. A
+band-limited chirp rings beyond its group-delay span, and at the range edges (±5,000 ps/nm with E = 39)
+1.55 percent of the response's energy (-18.1 dB) lies beyond tap P, 1.27 percent (-19.0 dB) with E = 36. An
+impulse of 127 in the last sample of a beat then puts up to 4 LSB on earlier samples of the same beat. The
+accuracy targets below count this leak.
 
 The arithmetic is fixed point, and "Dispersion compensator design", section "Arithmetic", gives every
 rounding. Only the last step saturates, to 8 bits, and saturated components are counted in ``SAT_COUNT``.
@@ -120,25 +124,30 @@ The chirp generator writes
 into the shadow bank. The linear term delays the stream by P/2 samples, which centres the response in the
 P + 1 taps. The chirp a, in turns per squared bin, is ``CHIRP`` / 2^32 as a signed number.
 
-A fibre of accumulated dispersion D·L (ps/nm) at wavelength λ multiplies the spectrum of the field by
-exp(-jπ D L λ^2 f^2 / c) at baseband frequency f. The compensator applies the inverse, so
+In the block's own terms H(k) delays bin f by P/2 - 2aN f samples. The front end is taken to map the
+optical frequency f0 + f to baseband frequency +f (I + jQ proportional to the signal field times the
+conjugate of the local oscillator), and a bin at frequency f holds f = f_k fs/N. A fibre of accumulated
+dispersion D·L (ps/nm) at wavelength λ then multiplies the spectrum by exp(jπ D L λ^2 f^2 / c). Its group
+delay -D L λ^2 f / c falls with f for positive D·L, because higher frequencies travel faster in standard
+single-mode fibre. The compensator applies the inverse, so
 
-    a = D L λ^2 fs^2 / (2 c N^2),
+    a = -D L λ^2 fs^2 / (2 c N^2),
 
-positive for the positive D·L of standard single-mode fibre. For example 5,000 ps/nm at 1550 nm, fs = 32 GS/s
-(16 GBd at two samples per symbol) and N = 128 gives a = 1.2522e-3, so ``CHIRP`` = 5,378,022. The layout
-build's N = 32 gives 16 times that. The bit-true phase is exact, so a only has to be rounded once, into
-``CHIRP``.
+negative for the positive D·L of standard single-mode fibre. For example +5,000 ps/nm at 1550 nm,
+fs = 32 GS/s (16 GBd at two samples per symbol) and N = 128 give a = -1.2522e-3, so ``CHIRP`` = -5,378,022
+(0xFFAD_F01A), and -5,000 ps/nm gives ``CHIRP`` = 5,378,022. The layout build's N = 32 gives 16 times these.
+A front end with the opposite mapping needs the opposite sign. The bit-true phase is exact, so a only has to
+be rounded once, into ``CHIRP``.
 
 The band window W keeps the chirp to the signal band. Across the whole sampled band the chirp's group delay
 spans far more than P samples (about 40 samples at 5,000 ps/nm in the full build), and the taps it would put
 beyond P wrap around the block. W is one for |f| <= E, where E is ``EDGE``, follows a short raised-cosine
 taper over the next three bins (weights 219/256, 128/256 and 37/256 at |f| = E + 1, E + 2, E + 3) and is zero
-from E + 4 on. Software sets E to the last bin inside the signal band, E = ceil((1 + ρ) Rs / 2 / (fs/N)) for
-symbol rate Rs and roll-off ρ, which is 36 for ρ = 0.1 and 39 for ρ = 0.2 at 16 GBd in the full build. Within
-that band the group delay spreads over about 25 samples at ±5,000 ps/nm, which leaves room inside P = 32 for
-the taper's ringing. An ``EDGE`` of N/2 or more sets W to one everywhere, and with ``CHIRP`` = 0 the generator
-then writes the reset bank, the pure delay.
+from E + 4 on. Software sets E to the first bin at or beyond the edge of the signal band, E = ceil((1 + ρ) Rs
+/ 2 / (fs/N)) for symbol rate Rs and roll-off ρ, which is 36 for ρ = 0.1 and 39 for ρ = 0.2 at 16 GBd in the
+full build. Within that band the group delay spreads over about 25 samples at ±5,000 ps/nm, which leaves room
+inside P = 32 for most of the ringing (see "Output relation"). An ``EDGE`` of N/2 or more sets W to one
+everywhere, and with ``CHIRP`` = 0 the generator then writes the reset bank, the pure delay.
 
 The specified range is ±5,000 ps/nm at 16 GBd, two samples per symbol and a roll-off up to 0.2, with E set as
 above. Lower symbol rates need fewer samples of spread, because the spread scales with the square of the
@@ -234,8 +243,10 @@ Register          Bits   Field       Reset      Description
 ``POWER_COUNT``   31:0   COUNT       0          complete windows
 ================= ====== =========== ========== ================================================================
 
-``COMMAND`` bits are actions, so a write with all three bits low does nothing, and so does a write whose
-``PSTRB[0]`` is low. ``CLEAR`` can be combined with either command, and it is refused with it.
+``COMMAND`` bits are actions, so a write with all three bits low does nothing. A write whose ``PSTRB[0]`` is
+low also does nothing and answers without ``PSLVERR``, whatever its data and whether or not BUSY or PENDING is
+high, because the command bits are not written. ``CLEAR`` can be combined with either command, and it is
+refused with it.
 
 A ``COEF_DATA`` read returns the entry at ``COEF_INDEX.INDEX`` of the selected bank. A write stores RE and IM
 in the shadow bank at that index. After every ``COEF_DATA`` access that is not refused, INDEX steps to the next
@@ -248,8 +259,8 @@ These accesses answer ``PSLVERR``:
 
 * any access to an offset not in the map, and any write to ``ID``, ``STATUS``, ``BEAT_COUNT``,
   ``SAT_COUNT``, ``POWER_X``, ``POWER_Y`` or ``POWER_COUNT``
-* a ``COMMAND`` write with APPLY and GENERATE both set
-* a ``COMMAND`` write with APPLY or GENERATE set while BUSY or PENDING is high
+* a ``COMMAND`` write with ``PSTRB[0]`` high and APPLY and GENERATE both set
+* a ``COMMAND`` write with ``PSTRB[0]`` high and APPLY or GENERATE set while BUSY or PENDING is high
 * a ``COEF_DATA`` access while INDEX is N or more
 * a ``COEF_DATA`` write with ACTIVE set, with ``PSTRB`` other than 0xF, while BUSY or PENDING is high, or
   with RE or IM, read as a signed 16-bit number, outside [-1024, 1024]
@@ -293,7 +304,23 @@ GENERATE, APPLY or shadow access in the last BUSY cycle        refused
 ``POWER_WINDOW`` write in the cycle of a window's first beat   that window uses the new value
 ``CHIRP`` or ``EDGE`` write while BUSY                         accepted, used by the next GENERATE
 ``COEF_INDEX`` write while BUSY or PENDING                     accepted
+``COMMAND`` write with ``PSTRB[0]`` low while BUSY or PENDING   nothing happens, no ``PSLVERR``
 ============================================================== ============================================
+
+Accuracy
+--------
+
+The specification sets two accuracy targets for the full build, measured on the RTL's output by the
+top-level target cases. Both hold for input levels from 1/8 to 1/4 of full scale (the rms of each I and Q
+component against 128), dispersion from 0 to ±5,000 ps/nm at 16 GBd and two samples per symbol, roll-off 0.1
+and 0.2, and ``CHIRP`` and ``EDGE`` set as in "Chirp and band window".
+
+* The output's error against a float64 overlap-save of the same blocks, the same chirp and the same window
+  (exact coefficients, no rounding) on the same 8-bit input is at least 30 dB below the output signal.
+* QPSK at Q = 9 dB and 16QAM at a pre-FEC BER of 2e-2, after an ideal matched filter and sampler: the
+  BER-derived Q of the output is within 0.2 dB of that of an ideal float64 compensation of the same 8-bit
+  input (the exact inverse of the dispersion over a long FFT), so that the block, the truncation, the wrap
+  and the window count against it.
 
 Reset
 -----

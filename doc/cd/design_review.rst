@@ -1,0 +1,131 @@
+Dispersion compensator design review
+====================================
+
+The plan of the compensator was reviewed before any design work by a reviewer who had no part in it and who
+had only the requirements and the plan. Its findings C1, C3 and C4 concern the compensator and were fixed in
+the plan. C2 concerns the equalizer's row centring and is kept in the equalizer's own review table. The
+detailed design (the interface and design documents, the configuration package and the top's ports) then had
+a separate review before its RTL, again by a reviewer who had only the requirements and those documents. The
+reviewer ran a bit-true NumPy model written from the design document for the arithmetic and the generator,
+and reasoned through the control rules, the stage timing and the area on paper. For every failing case the
+design was changed unless the table gives the reason for none, and the last column names the test or run
+that covers it.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The chirp written into all N bins has a group delay that spans far more than P samples, so taps beyond
+       P wrap. An impulse in the last lane puts its tail on the first lanes of the same beat, and the block
+       filters each lane differently. A reference of the same algorithm reproduces the wrap, so no test
+       against it would see it.
+     - high
+     - A band window with an edge register and a short taper limits the chirp to the signal band. The range
+       is ±5,000 ps/nm, and the penalty is measured against an ideal float64 compensation of the same 8-bit
+       input over a long FFT. The detailed review showed that the window leaves part of the response beyond
+       P (D1 below).
+     - ``impulse_first_lane_*`` and ``impulse_last_lane_*`` at both range edges, bit-exact against the model,
+       with the output outside the P + 1 taps checked. The eight penalty cases at ±5,000 ps/nm and roll-off
+       0.1 and 0.2 against the ideal compensation.
+   * - C2
+     - Equalizer row centring (recorded in the equalizer's review table).
+     - high
+     - In the equalizer's plan.
+     - The equalizer's centring cases.
+   * - C3
+     - The wording "a full buffer stops the pipeline, and in_ready one cycle later" allows a beat to be
+       accepted while the pipeline is stopped with its input register full, which loses a beat at the start
+       of every stall.
+     - low
+     - The stall is registered once, so the pipeline and ``in_ready_o`` stop together one cycle after the
+       buffer fills, and the second buffer entry takes the beat already on its way.
+     - The stream-order proof of the compensator, ``backpressure_every_phase`` and the three gap and stall
+       patterns that must give identical output.
+   * - C4
+     - APPLY with no traffic running stays pending until a beat arrives, so software that waits for PENDING
+       to clear hangs, and a corrected GENERATE or shadow write is refused meanwhile.
+     - medium
+     - The APPLY tag rides on the pipeline slot of the first advancing cycle, beat or bubble, so the load
+       happens a fixed number of advancing cycles after the write whether or not traffic runs.
+     - ``apply_input_idle``: PENDING read every two cycles clears exactly at the stated cycle, and the next
+       beat uses the new bank. The bank-load proof.
+
+Detailed design review
+----------------------
+
+The reviewer confirmed these and reported no fault in them: the radix-4 recursion with its signs, twiddles and
+bin mapping computes the DFT in both directions with a total scale of 1/N, and the twiddle counts are right;
+every stated word width holds the exact maxima of the forward transform over the 8-bit inputs and the bounds
+of the inverse transform over every bank within range; the generator's recursion and start values are exact
+modulo 2^32, a zero chirp with an edge of N/2 writes exactly the reset bank, and the taper weights are right;
+the overlap-save indexing and the P/2 delay; both accuracy targets, with 33.9 dB and 39.8 dB of output error
+ratio at 1/8 and 1/4 of full scale and penalties of 0.004 to 0.024 dB; the APPLY tag, the load at the eighth
+advancing cycle and one bank a beat; that the shadow bank cannot change between an APPLY and its load and that
+PENDING and BUSY always end; the registered stall against buffer overflow; the latency and the monitors'
+cycle offsets. The stage timing and the area were estimated only. The spectral multiply is the tightest stage
+and fits only if synthesis merges the products and the rounding into one adder tree, which ``make cd-synth``
+checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - At +5,000 ps/nm with E = 39, an impulse of 127 in lane 95 of a beat: 1.5 percent of the generated
+       response's energy lies beyond tap P, because a band-limited chirp rings beyond its group-delay span,
+       and lanes 0 to 62 of the same beat receive taps 33 to 95 at up to 4 LSB (twenty of them at 1 LSB or
+       more). An impulse in lane 0 gets no such early copy. The interface claimed that the window keeps the
+       response inside P + 1 taps. Tapers of 3 to 11 bins leave 1.3 to 1.5 percent, and cutting the response
+       to P + 1 taps in software raises the error against the ideal compensation from -36 dB to -27 dB.
+     - medium
+     - No change to the generator, whose accuracy meets both targets with the leak (penalty at most 0.05 dB
+       in the model). The interface now states the leak (1.55 percent at E = 39, 1.27 percent at E = 36, up
+       to 4 LSB), and the accuracy targets count it.
+     - The impulse cases check the output against the model bit for bit and check that nothing lies outside
+       the P + 1 taps. The latter fails at the range edges and is listed as a known issue with its figure.
+       The penalty cases measure the effect on data.
+   * - D2
+     - The fibre's factor exp(-jπ D L λ^2 f^2 / c) has a group delay that rises with f in the block's own
+       frequency convention (forward DFT with exp(-j2πnk/N), bin f delayed by P/2 - 2aN f). In standard
+       fibre higher frequencies arrive earlier, so with the usual front end (I + jQ proportional to the
+       signal field times the conjugate of the local oscillator) a positive chirp for positive D·L doubles the
+       dispersion. The tests built the channel from the same formula, so no test could see it.
+     - medium
+     - The interface states the front end's mapping, the fibre's factor exp(jπ D L λ^2 f^2 / c) with its
+       group delay, and a = -D L λ^2 fs^2 / (2 c N^2), negative for standard fibre (``CHIRP`` = -5,378,022 at
+       +5,000 ps/nm), and says that the opposite mapping needs the opposite sign.
+     - The channel generator applies the dispersion by the interface's factor, and the model's test checks
+       that its group delay falls with frequency for positive D·L and that the channel and the chirp of the
+       register value cancel.
+   * - D3
+     - The design document said that in the reset state 99.85 percent of the components of full-scale
+       random input equal the delayed input. A model following the text gives 99.993 percent. The figure
+       came from a first script that rounded the negative window products half up, which is not the
+       arithmetic as written.
+     - low
+     - The figure was replaced by the bit-true model's.
+     - The model's self-test of the reset state, and ``reset_state_pure_delay``.
+   * - D4
+     - A ``COMMAND`` write of APPLY with ``PSTRB`` 0x2 while PENDING is high: one rule refused it with
+       ``PSLVERR`` and another said a write with ``PSTRB[0]`` low does nothing.
+     - low
+     - A ``COMMAND`` write with ``PSTRB[0]`` low writes no command bit, so it does nothing and answers
+       without ``PSLVERR``, also while BUSY or PENDING. The refusal rules name ``PSTRB[0]`` high, and the case
+       is in "Requests that meet".
+     - The refused-access case and the register unit testbench.
+
+The case names are those of ``doc/cd/test_plan.rst``, and a name that changes there is changed here.
