@@ -451,6 +451,31 @@ formal-eq-sim:
 	@$(call sim_batch,$(FORMAL_DIR)/eq_sim/run,$(FORMAL_DIR)/eq_sim/list.txt,$(FORMAL_EQ_SIM_FILES),tb_cpr_eq_fv)
 	@$(JUDGE) formal $(FORMAL_DIR)/eq_sim/list.txt $(FORMAL_DIR)/eq_sim/run
 
+# The compensator's runs, the longest first
+FORMAL_CD_RUNS := cpr_cd_order.data cpr_cd_bank.prove cpr_cd_bank.cover cpr_cd_order.cover cpr_cd_order.prove
+formal_timeout_cpr_cd_order.data := 600
+formal_timeout_cpr_cd_bank.prove := 600
+formal_timeout_cpr_cd_bank.cover := 600
+formal_timeout_cpr_cd_order.cover := 600
+formal_timeout_cpr_cd_order.prove := 600
+FORMAL_CD_SIM_FILES := -F $(RTL_DIR)/cd/cpr_cd_layout.f -F formal/cd/fv.f formal/cd/tb_cpr_cd_fv.sv
+
+.PHONY: formal-cd-sim
+
+formal-steps: $(FORMAL_CD_RUNS:%=formal-cd-run-%) formal-cd-sim
+
+formal-cd-run-%:
+	@mkdir -p $(FORMAL_DIR)/cd
+	@$(RESULTS) run --quiet --timeout $(or $(formal_timeout_$*),$(FORMAL_TIMEOUT)) formal/cd/$* -- \
+	  sby -f formal/cd/$(basename $*).sby \
+	  -d $(FORMAL_DIR)/cd/$* $(patsubst .%,%,$(suffix $*))
+
+formal-cd-sim:
+	@mkdir -p $(FORMAL_DIR)/cd_sim
+	@echo "tb_cpr_cd_fv $(SEED)" >$(FORMAL_DIR)/cd_sim/list.txt
+	@$(call sim_batch,$(FORMAL_DIR)/cd_sim/run,$(FORMAL_DIR)/cd_sim/list.txt,$(FORMAL_CD_SIM_FILES),tb_cpr_cd_fv)
+	@$(JUDGE) formal $(FORMAL_DIR)/cd_sim/list.txt $(FORMAL_DIR)/cd_sim/run
+
 # Line and branch coverage of the RTL over every case
 # Verilator's line coverage also counts the arms of every if, case and ?: as branch points, which the report
 # totals apart from the lines. We split functions at 1000 statements, because the counters made one
