@@ -107,6 +107,38 @@ def test_ideal_q_matches_channel(path):
     assert abs(result["q_ideal_db"] - nominal) <= 0.15
 
 
+# Range between the cases
+
+SWEEP_DISPERSIONS = tuple(range(-RANGE_PS_NM, RANGE_PS_NM + 1, 1250))
+SWEEP_BEATS = 600
+SWEEP_LEVELS = (1 / 8, 3 / 16, 1 / 4)
+
+
+def sweep_run(modulation, dispersion, rolloff, rms):
+    params = {"modulation": modulation, "dispersion_ps_nm": dispersion, "rolloff": rolloff, "rms": rms}
+    params.update({"q_db": 9.0} if modulation == "qpsk" else {"ber": 2e-2})
+    x, y, meta = ch.generate(params, SWEEP_BEATS, "full", f"sweep {modulation} {dispersion} {rolloff} {rms}")
+    out_x, _ = mt.model_output(x, meta["chirp"], meta["edge"], "full")
+    out_y, _ = mt.model_output(y, meta["chirp"], meta["edge"], "full")
+    targets = {"measure": [4, SWEEP_BEATS - 2], "error_ratio_db_min": ERROR_RATIO_DB, "penalty_db_max": PENALTY_DB}
+    return mt.measure(out_x, out_y, x, y, meta, targets)
+
+
+@pytest.mark.parametrize("modulation", ("qpsk", "16qam"))
+def test_model_across_range(modulation):
+    """Shorter runs at every 1,250 ps/nm of the range, both roll-offs and three input levels in turn."""
+    print(f"\n{modulation}, {SWEEP_BEATS} beats a run: ps/nm, roll-off, rms, error ratio dB, penalty dB")
+    misses = []
+    for i, dispersion in enumerate(SWEEP_DISPERSIONS):
+        for j, rolloff in enumerate((0.1, 0.2)):
+            rms = SWEEP_LEVELS[(i + j) % len(SWEEP_LEVELS)]
+            result = sweep_run(modulation, dispersion, rolloff, rms)
+            print(f"  {dispersion:+6d}  {rolloff}  {rms:.4f}  {result['error_ratio_db']:.2f}  "
+                  f"{result['penalty_db']:+.3f} ({result['penalty_se_db']:.3f})")
+            misses += [f"{dispersion} ps/nm, roll-off {rolloff}, rms {rms}: {m}" for m in result["misses"]]
+    assert not misses, misses
+
+
 # Sign convention
 
 def test_register_derivation():
@@ -117,6 +149,16 @@ def test_register_derivation():
     assert abs(ch.chirp_turns(5000, "layout") / ch.chirp_turns(5000, "full") - 16.0) < 1e-12
     assert ch.band_edge(0.1, "full") == 36
     assert ch.band_edge(0.2, "full") == 39
+
+
+def test_layout_channel():
+    """The layout build's beats, chirp and band edge, N = 32 with bins of 1 GHz."""
+    params = {"modulation": "qpsk", "dispersion_ps_nm": 1000, "rolloff": 0.1, "rms": 0.125, "q_db": 9.0}
+    x, y, meta = ch.generate(params, 10, "layout", "layout channel")
+    assert len(x) == len(y) == 10 * 24
+    assert meta["chirp"] == ch.chirp_register(1000, "layout")
+    assert abs(ch.chirp_turns(1000, "layout") - 16 * ch.chirp_turns(1000, "full")) < 1e-12
+    assert meta["edge"] == 9
 
 
 @pytest.mark.parametrize("dispersion", (RANGE_PS_NM, -RANGE_PS_NM, 1234.5))
