@@ -24,6 +24,9 @@ GUARD = 512
 
 QAM16_LEVELS = (-3.0, -1.0, 1.0, 3.0)
 
+PARAMS_REQUIRED = {"modulation", "dispersion_ps_nm", "rolloff", "rms"}
+PARAMS_NOISE = {"q_db", "ber", "es_n0_db"}
+
 
 def build_of(build):
     if build not in ca.BUILDS:
@@ -164,11 +167,16 @@ def generate(params, beats, build, seed):
     """Samples of X and Y, integer I and Q in [-128, 127], for `beats` beats of the build.
 
     params holds modulation ("qpsk" or "16qam"), dispersion_ps_nm, rolloff, rms (of each I and Q component
-    against full scale 128) and the noise as q_db or ber. Symbol k of either polarization has its centre at
+    against full scale 128) and the noise as one of q_db, ber or es_n0_db. Symbol k of either polarization has its centre at
     sample 2 k. The pulse is root-raised-cosine, so that the receiver's matched filter of the same shape
     makes the whole a raised cosine. White noise is added after the fibre, with variance Es / (Es/N0) per
     sample, which is exactly that ratio at the matched filter's output.
     """
+    missing = PARAMS_REQUIRED - set(params)
+    unknown = set(params) - PARAMS_REQUIRED - PARAMS_NOISE
+    if missing or unknown or len(set(params) & PARAMS_NOISE) != 1:
+        raise ValueError(f"channel parameters {sorted(params)} need {sorted(PARAMS_REQUIRED)} and one of "
+                         f"{sorted(PARAMS_NOISE)}")
     samples_per_beat = build_of(build)["samples"]
     modulation = params["modulation"]
     rolloff = float(params["rolloff"])
