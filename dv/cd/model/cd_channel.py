@@ -44,10 +44,10 @@ def seed_value(seed):
 # Dispersion and the register values that compensate it
 
 def dispersion_phase(frequency_hz, dl_ps_nm, wavelength_nm=WAVELENGTH_NM):
-    """Phase in radians that the fibre adds at baseband frequency f, -pi D L lambda^2 f^2 / c."""
+    """Phase in radians that the fibre adds at baseband frequency f, pi D L lambda^2 f^2 / c."""
     dl = dl_ps_nm * 1e-3  # ps/nm to s/m
     wavelength = wavelength_nm * 1e-9
-    return -math.pi * dl * wavelength ** 2 * np.asarray(frequency_hz, dtype=float) ** 2 / LIGHT_SPEED
+    return math.pi * dl * wavelength ** 2 * np.asarray(frequency_hz, dtype=float) ** 2 / LIGHT_SPEED
 
 
 def fibre_response(frequency_hz, dl_ps_nm, wavelength_nm=WAVELENGTH_NM):
@@ -55,11 +55,11 @@ def fibre_response(frequency_hz, dl_ps_nm, wavelength_nm=WAVELENGTH_NM):
 
 
 def chirp_turns(dl_ps_nm, build, sample_rate=SAMPLE_RATE, wavelength_nm=WAVELENGTH_NM):
-    """a = D L lambda^2 fs^2 / (2 c N^2) in turns per squared bin."""
+    """a = -D L lambda^2 fs^2 / (2 c N^2) in turns per squared bin."""
     points = build_of(build)["points"]
     dl = dl_ps_nm * 1e-3
     wavelength = wavelength_nm * 1e-9
-    return dl * wavelength ** 2 * sample_rate ** 2 / (2.0 * LIGHT_SPEED * points ** 2)
+    return -dl * wavelength ** 2 * sample_rate ** 2 / (2.0 * LIGHT_SPEED * points ** 2)
 
 
 def chirp_register(dl_ps_nm, build, sample_rate=SAMPLE_RATE, wavelength_nm=WAVELENGTH_NM):
@@ -71,7 +71,7 @@ def chirp_register(dl_ps_nm, build, sample_rate=SAMPLE_RATE, wavelength_nm=WAVEL
 
 
 def band_edge(rolloff, build, baud=BAUD, sample_rate=SAMPLE_RATE):
-    """E, the last bin inside the signal band, ceil((1 + rho) Rs / 2 / (fs / N))."""
+    """E, the first bin at or beyond the edge of the signal band, ceil((1 + rho) Rs / 2 / (fs / N))."""
     points = build_of(build)["points"]
     # Rounded first, so that a band edge on a bin is not pushed to the next by the float error
     edge = round((1.0 + rolloff) * baud / 2.0 / (sample_rate / points), 9)

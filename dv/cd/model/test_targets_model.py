@@ -143,9 +143,9 @@ def test_model_across_range(modulation):
 
 def test_register_derivation():
     """The interface's example, 5,000 ps/nm in the full build, and E for both roll-offs."""
-    assert ch.chirp_register(5000, "full") == 5378022
-    assert ca.signed32(ch.chirp_register(-5000, "full")) == -5378022
-    assert abs(ch.chirp_turns(5000, "full") - 1.2522e-3) < 1e-7
+    assert ca.signed32(ch.chirp_register(5000, "full")) == -5378022
+    assert ch.chirp_register(-5000, "full") == 5378022
+    assert abs(ch.chirp_turns(5000, "full") + 1.2522e-3) < 1e-7
     assert abs(ch.chirp_turns(5000, "layout") / ch.chirp_turns(5000, "full") - 16.0) < 1e-12
     assert ch.band_edge(0.1, "full") == 36
     assert ch.band_edge(0.2, "full") == 39
@@ -176,6 +176,16 @@ def test_chirp_cancels_fibre(dispersion):
     assert residual < 1e-5
     wrong = np.max(np.abs(ch.fibre_response(frequency, -dispersion) * coef - delay))
     assert wrong > 1.0
+
+
+def test_fibre_delay_falls_with_frequency():
+    """Standard fibre (positive D L) delays higher frequencies less, with optical f0 + f at baseband +f."""
+    frequency = np.array([-4e9, 0.0, 4e9])
+    step = 1e6
+    phase = ch.dispersion_phase(frequency + step, 5000) - ch.dispersion_phase(frequency - step, 5000)
+    delay = -phase / (2 * math.pi * 2 * step)
+    assert delay[0] > delay[1] > delay[2]
+    assert abs(delay[2] - delay[0] + 2 * 5.0 * (1550e-9) ** 2 * 4e9 / ch.LIGHT_SPEED) < 1e-13
 
 
 def test_compensated_channel_is_undispersed():
