@@ -190,7 +190,7 @@ The register port is a 32-bit APB4 slave. It answers every access with ``PREADY`
 except in reset. ``PADDR`` is a byte address and its two low bits are ignored. ``PPROT`` is ignored. Writes
 honour ``PSTRB``, and a byte lane whose strobe is low keeps its old value, except for ``COEF_DATA`` (see
 below). Reserved bits read as zero and ignore writes. A refused access answers ``PSLVERR``, changes nothing
-and reads as zero.
+and reads as zero. ``PSLVERR`` is low outside the access phase.
 
 Register map
 ~~~~~~~~~~~~
