@@ -27,7 +27,8 @@ DRAIN_CYCLES = 300
 END_IDLE_ALWAYS = 40
 END_IDLE_STALLING = 400
 
-CHIRP_5000 = {"full": 5378022, "layout": 16 * 5378022}
+# CHIRP at the range edges, +5,000 ps/nm needing a negative chirp
+CHIRP_PLUS_5000 = {"full": -5378022, "layout": -16 * 5378022}
 EDGE_ROLLOFF_02 = {"full": 39, "layout": 10}
 
 
@@ -55,7 +56,7 @@ def number(value, build):
     if isinstance(value, dict):
         value = value[build]
     if isinstance(value, str):
-        named = {"CHIRP_5000": CHIRP_5000[build], "-CHIRP_5000": -CHIRP_5000[build],
+        named = {"CHIRP_PLUS_5000": CHIRP_PLUS_5000[build], "CHIRP_MINUS_5000": -CHIRP_PLUS_5000[build],
                  "EDGE_ROLLOFF_02": EDGE_ROLLOFF_02[build], "N": ca.BUILDS[build]["points"],
                  "N/2": ca.BUILDS[build]["points"] // 2}
         if value in named:
@@ -69,7 +70,7 @@ def number(value, build):
 class Source:
     """Beats of input samples drawn from a seed, or taken from a channel."""
 
-    def __init__(self, definition, build, seed):
+    def __init__(self, definition, build, seed, channel_seed):
         self.build = build
         self.samples = ca.BUILDS[build]["samples"]
         self.rng = np.random.default_rng([seed, 1])
@@ -81,8 +82,8 @@ class Source:
                 channel = importlib.import_module("cd_channel")
             except ImportError as error:
                 raise CaseError(f"{definition['name']}: a channel case needs dv/cd/model/cd_channel.py ({error})")
-            beats = int(definition["channel"].get("beats", 0)) or count_beats(definition)
-            x, y, meta = channel.generate(definition["channel"], beats, build, seed)
+            beats = int(definition.get("beats", 0)) or count_beats(definition)
+            x, y, meta = channel.generate(definition["channel"], beats, build, channel_seed)
             self.channel = (np.asarray(x), np.asarray(y), meta)
 
     def next(self, spec=None):
@@ -129,6 +130,8 @@ def count_beats(definition):
             elif step["op"] == "repeat":
                 walk(step["steps"], times * int(step["times"]))
     walk(definition.get("script", []))
+    if "script" not in definition:
+        total += int(definition.get("beats", 0))
     return total + int(definition.get("soak", {}).get("beats", 0))
 
 
@@ -328,7 +331,7 @@ class Runner:
         self.cfg.update(definition.get("cfg", {}))
         self.builder = CaseBuilder(self.name, build, self.cfg["sink"], self.seed)
         self.builder.set_mode(definition.get("accesses", "between_beats"))
-        self.source = Source(definition, build, self.seed)
+        self.source = Source(definition, build, self.seed, definition.get("seed", self.name))
         self.rng = np.random.default_rng([self.seed, 3])
         self.gap_rng = np.random.default_rng([self.seed, 4])
         self.checks = []
@@ -554,9 +557,20 @@ class Runner:
             raise CaseError(f"{self.name}: unknown sweep {what}")
 
     def run(self):
-        for step in self.definition["script"]:
+        script = self.definition.get("script")
+        if script is None:
+            script = self.channel_script()
+        for step in script:
             self.run_step(step)
         return self.builder.finish()
+
+    def channel_script(self):
+        """A target case without a script: its bank from the generator, then every beat of the channel."""
+        if self.source.channel is None:
+            raise CaseError(f"{self.name}: a definition without a script needs a channel")
+        setup = self.definition.get("setup", {"chirp": 0, "edge": "N/2"})
+        return [{"op": "generate", "chirp": setup["chirp"], "edge": setup["edge"]}, {"op": "apply", "wait": True},
+                {"op": "beats", "count": int(self.definition["beats"])}]
 
     # Impulse response
 
@@ -568,7 +582,7 @@ class Runner:
         results = []
         for check in self.checks:
             if self.build not in check.get("builds", list(ca.BUILDS)):
-                results.append((f"{check['label']}: not checked in the {self.build} build", True))
+                results.append((check.get("name", check["label"]), f"not checked in the {self.build} build", True))
                 continue
             if check["op"] == "delay_check":
                 results.append(self.delay_check(check))
@@ -590,8 +604,8 @@ class Runner:
                         inside = max(inside, value)
                     else:
                         worst = max(worst, value)
-            results.append((f"{check['label']}: response peak {inside:g} LSB, {worst:g} LSB outside the "
-                            f"{p + 1} taps, bound {bound:g}", worst <= bound))
+            results.append((check.get("name", check["label"]), f"response peak {inside:g} LSB, {worst:g} LSB "
+                            f"outside the {p + 1} taps, bound {bound:g}", worst <= bound))
         return results
 
     def delay_check(self, check):
@@ -606,8 +620,8 @@ class Runner:
                 worst = max(worst, np.abs(delta.real).max(), np.abs(delta.imag).max())
                 differ += int(np.count_nonzero(delta.real) + np.count_nonzero(delta.imag))
         total = 4 * m * len(indices)
-        return (f"{check['label']}: output against the input delayed by {p // 2}, largest difference {worst:g} "
-                f"LSB, {differ} of {total} components differ", worst <= 1)
+        return (check.get("name", check["label"]), f"output against the input delayed by {p // 2}, largest "
+                f"difference {worst:g} LSB, {differ} of {total} components differ", worst <= 1)
 
 
 # Soak
@@ -654,7 +668,7 @@ class Soak(Runner):
         resets = set(int(v) for v in rng.integers(200, beats - 200, int(soak.get("resets", 6))))
         modes = ["between_beats", "during_traffic"]
         segment = 0
-        chirps = [0, CHIRP_5000[self.build], -CHIRP_5000[self.build], CHIRP_5000[self.build] // 3]
+        chirps = [0, CHIRP_PLUS_5000[self.build], -CHIRP_PLUS_5000[self.build], CHIRP_PLUS_5000[self.build] // 3]
         for m in range(beats):
             if m in resets:
                 segment += 1
@@ -731,12 +745,13 @@ def write_case(definition, out_dir, build_name):
     lines = [f"# {definition['name']}, written by dv/cd/model/make_cases.py"] + [f"{k}={v}" for k, v in cfg.items()]
     (folder / "case.cfg").write_text("\n".join(lines) + "\n")
     if runner.source.channel is not None:
+        # The target check reads the input samples with their meta and the whole definition
         x, y, meta = runner.source.channel
-        np.savez_compressed(folder / "inputs.npz", x=x, y=y)
-        (folder / "meta.json").write_text(json.dumps(meta, indent=1, default=str) + "\n")
-        (folder / "targets.json").write_text(json.dumps(definition.get("targets", {}), indent=1) + "\n")
+        importlib.import_module("cd_channel").write_inputs(folder / "inputs.npz", x, y, meta)
+        (folder / "targets.json").write_text(json.dumps(definition, indent=1) + "\n")
     beats = len(b.model.blocks)
-    (folder / "model_checks.txt").write_text("".join(f"{'PASS' if ok else 'FAIL'} {text}\n" for text, ok in checks))
+    (folder / "model_checks.txt").write_text(
+        "".join(f"{'PASS' if ok else 'FAIL'} {label}: {text}\n" for label, text, ok in checks))
     return folder, beats, b.counts, checks
 
 
@@ -776,6 +791,9 @@ def main():
     if args.cases and len(definitions) != len(args.cases):
         found = {d["name"] for d in definitions}
         sys.exit(f"unknown case: {', '.join(c for c in args.cases if c not in found)}")
+    for definition in [d for d in definitions if d.get("build", build_name) != build_name]:
+        print(f"{definition['name']}: not written, a case of the {definition['build']} build only")
+        definitions.remove(definition)
     definitions.sort(key=lambda d: -count_beats(d))
     failed = []
     check_failed = []
@@ -788,10 +806,10 @@ def main():
                 continue
             extra = f" ({', '.join(f'{k} {v}' for k, v in sorted(counts.items()))})" if counts else ""
             print(f"{name}: {beats} beats -> {text}{extra}", flush=True)
-            for line, ok in checks:
-                print(f"  {name} model check {'passed' if ok else 'FAILED'}: {line}", flush=True)
+            for label, line, ok in checks:
+                print(f"  {name} model check {label} {'passed' if ok else 'FAILED'}: {line}", flush=True)
                 if not ok:
-                    check_failed.append(name)
+                    check_failed.append(f"cd_model/{name}/{label}")
     for definition in definitions:
         other = definition.get("expect_same_as")
         if other and definition["name"] not in failed:
@@ -805,9 +823,9 @@ def main():
     # A failed model check leaves its case folder in place, because the stimulus and expected output stay
     # valid, and fails the run unless the known-issues list names it
     known = known_issues()
-    unknown = sorted(set(n for n in check_failed if f"cd_model/check_{n}" not in known))
+    unknown = sorted(n for n in check_failed if n not in known)
     for name in sorted(set(check_failed) - set(unknown)):
-        print(f"{name}: model check failed, a known issue (cd_model/check_{name})")
+        print(f"{name}: failed, a known issue")
     if unknown:
         sys.exit(f"model checks failed: {', '.join(unknown)}")
 
