@@ -32,6 +32,9 @@ CHIRP_PLUS_5000 = {"full": -5378022, "layout": -16 * 5378022}
 EDGE_ROLLOFF_02 = {"full": 39, "layout": 10}
 
 
+VERDICT = {True: "PASS", False: "FAIL", None: "SKIP"}
+
+
 class CaseError(Exception):
     pass
 
@@ -582,7 +585,7 @@ class Runner:
         results = []
         for check in self.checks:
             if self.build not in check.get("builds", list(ca.BUILDS)):
-                results.append((check.get("name", check["label"]), f"not checked in the {self.build} build", True))
+                results.append((check.get("name", check["label"]), f"not made in the {self.build} build", None))
                 continue
             if check["op"] == "delay_check":
                 results.append(self.delay_check(check))
@@ -751,7 +754,7 @@ def write_case(definition, out_dir, build_name):
         (folder / "targets.json").write_text(json.dumps(definition, indent=1) + "\n")
     beats = len(b.model.blocks)
     (folder / "model_checks.txt").write_text(
-        "".join(f"{'PASS' if ok else 'FAIL'} {label}: {text}\n" for label, text, ok in checks))
+        "".join(f"{VERDICT[ok]} {label}: {text}\n" for label, text, ok in checks))
     return folder, beats, b.counts, checks
 
 
@@ -807,8 +810,8 @@ def main():
             extra = f" ({', '.join(f'{k} {v}' for k, v in sorted(counts.items()))})" if counts else ""
             print(f"{name}: {beats} beats -> {text}{extra}", flush=True)
             for label, line, ok in checks:
-                print(f"  {name} model check {label} {'passed' if ok else 'FAILED'}: {line}", flush=True)
-                if not ok:
+                print(f"  {name} model check {label} {VERDICT[ok]}: {line}", flush=True)
+                if ok is False:
                     check_failed.append(f"cd_model/{name}/{label}")
     for definition in definitions:
         other = definition.get("expect_same_as")
