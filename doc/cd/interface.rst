@@ -150,7 +150,8 @@ inside P = 32 for most of the ringing (see "Output relation"). An ``EDGE`` of N/
 everywhere, and with ``CHIRP`` = 0 the generator then writes the reset bank, the pure delay.
 
 The specified range is ±5,000 ps/nm at 16 GBd, two samples per symbol and a roll-off up to 0.2, with E set as
-above. Lower symbol rates need fewer samples of spread, because the spread scales with the square of the
+above, in the full build. The layout build (N = 32, P = 8) has no specified range, because it exists for
+layout and gate-level checks, and its tests use chirps and edges from the same formulas. Lower symbol rates need fewer samples of spread, because the spread scales with the square of the
 symbol rate.
 
 GENERATE
