@@ -391,12 +391,15 @@ module cpr_cd_regs #(
   assign generate_o = write && taken && word == WordCommand && command[CommandGenerate];
   assign clear = write && taken && word == WordCommand && command[CommandClear];
 
-  // Saturated components. A CLEAR in the cycle of a beat's count keeps that count.
-  assign sat_sum = {1'b0, clear ? count_t'(0) : sat_count_q} + (CountWidth + 1)'(saturated_count_i);
+  // Saturated components. A CLEAR in the cycle of a beat's count keeps that count. The CLEAR comes late from
+  // the address decode, so it selects after the adder instead of feeding it.
+  assign sat_sum = {1'b0, sat_count_q} + (CountWidth + 1)'(saturated_count_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sat_count_q <= '0;
+    end else if (saturated_valid_i && clear) begin
+      sat_count_q <= count_t'(saturated_count_i);
     end else if (saturated_valid_i) begin
       sat_count_q <= sat_sum[CountWidth] ? '1 : sat_sum[CountWidth-1:0];
     end else if (clear) begin
