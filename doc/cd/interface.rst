@@ -244,7 +244,8 @@ Register          Bits   Field       Reset      Description
 ``POWER_COUNT``   31:0   COUNT       0          complete windows
 ================= ====== =========== ========== ================================================================
 
-``COMMAND`` bits are actions, so a write with all three bits low does nothing. A write whose ``PSTRB[0]`` is
+``EDGE`` and ``POWER_WINDOW`` read back as written, also where a value acts as a smaller one. ``COMMAND``
+bits are actions, so a write with all three bits low does nothing. A write whose ``PSTRB[0]`` is
 low also does nothing and answers without ``PSLVERR``, whatever its data and whether or not BUSY or PENDING is
 high, because the command bits are not written. ``CLEAR`` can be combined with either command, and it is
 refused with it.
