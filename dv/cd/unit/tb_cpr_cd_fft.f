@@ -1,0 +1,1 @@
+cpr_cd_tb_fft_harness.sv
