@@ -240,10 +240,13 @@ module cpr_cd_tb_fft_harness #(
     load(directory);
     clear_pipe();
 
-    // Reset after time 0, because a simulator can miss a falling edge at time 0
+    // Reset at the first falling clock edge, away from time 0, where a simulator can miss a falling edge, and
+    // away from a rising edge, where the checks would race the asynchronous reset. The clock starts high, so
+    // no rising edge samples the state before reset.
     info_in = '0;
     data_in = noise();
-    #1 rst_n = 1'b0;
+    @(negedge clk_i);
+    rst_n = 1'b0;
     repeat (3) @(negedge clk_i);
     rst_n = 1'b1;
     running = 1'b1;

@@ -3,7 +3,8 @@ module tb_cpr_cd_fft;
 
   localparam int unsigned Configs = 4;
 
-  logic clk = 1'b0;
+  // High at time 0, so that the harnesses reset at the first falling edge
+  logic clk = 1'b1;
   logic [Configs-1:0] done;
   int unsigned errors[Configs];
   int unsigned checked[Configs];
