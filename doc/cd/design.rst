@@ -174,8 +174,9 @@ cost one constant (1/sqrt(2)) for both parts. Radix 2 would need twiddles after 
 would then hold only one butterfly layer. The layout build has 28 non-trivial twiddles per transform, 12 of
 them multiples of exp(jπ/4).
 
-The inverse transform of the full build keeps bins 32 to 127. The radix-2 layer and the twiddle layer before
-it compute only what those bins need, and synthesis removes the rest.
+The inverse transform of the full build keeps bins 32 to 127. Its radix-2 layer and output registers are
+built only for those bins, which saves 32 of the 128 radix-2 adds (8 of 32 in the layout build). Every output
+of the twiddle layer before it still feeds a kept bin, so that layer is built in full.
 
 Spectral multiply
 ~~~~~~~~~~~~~~~~~
