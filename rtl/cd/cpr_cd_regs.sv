@@ -490,12 +490,16 @@ module cpr_cd_regs #(
 `ifndef SYNTHESIS
   // No disable, because this checks reset itself
   // verilator lint_off SYNCASYNCNET
+  // Checked from the edge after one in reset, because a two-state simulation that starts the synchronizer
+  // low gives the flip-flops behind it no reset edge before the first clock
   a_pready_low_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !apb_resp_o.pready);
+  assert property (@(posedge clk_i) !rst_ni |=> !apb_resp_o.pready);
   // verilator lint_on SYNCASYNCNET
 
+  // The release edge is left out through $past, because the simulator evaluates the disable condition
+  // after that edge has raised the reset
   a_pready_after_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> apb_resp_o.pready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> apb_resp_o.pready);
   a_response_only_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !access_phase |-> !apb_resp_o.pslverr && apb_resp_o.prdata == '0);
