@@ -1,0 +1,196 @@
+// The spectral multiply forms Z(k) = round_10(X(k) H(k)) for every bin of both polarizations with the active
+// bank, which sits in flip-flops and is read in full every cycle. Stage 1 only registers the spectra, and
+// stage 2 forms the products from that register. The bank loads from the shadow bank at the advancing edge
+// at which a tagged slot enters stage 1, so the slot ahead of it, which leaves stage 1 at that edge, still
+// sees the old bank, and the tagged slot and every later one see the new bank.
+module cpr_cd_mult #(
+    parameter cpr_cd_pkg::cpr_cd_cfg_t CFG = cpr_cd_pkg::CPR_CD_CFG_DEFAULT
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic advance_i,
+    input cpr_cd_pkg::info_t info_i,
+    input logic [CFG.points-1:0][2*cpr_cd_pkg::fft_out_width(CFG.points, 1'b0)-1:0] spec_x_i,
+    input logic [CFG.points-1:0][2*cpr_cd_pkg::fft_out_width(CFG.points, 1'b0)-1:0] spec_y_i,
+    input cpr_cd_pkg::cplx_coef_t [CFG.points-1:0] shadow_i,
+    output cpr_cd_pkg::info_t info_o,
+    output logic [CFG.points-1:0][2*cpr_cd_pkg::fft_width(CFG.points, 1'b1, 0)-1:0] product_x_o,
+    output logic [CFG.points-1:0][2*cpr_cd_pkg::fft_width(CFG.points, 1'b1, 0)-1:0] product_y_o,
+    output cpr_cd_pkg::cplx_coef_t [CFG.points-1:0] active_o,
+    output logic load_o
+);
+
+  import cpr_cd_pkg::*;
+
+  localparam int unsigned Points = CFG.points;
+  localparam int unsigned Polarizations = 2;
+  localparam int unsigned SpecWidth = fft_out_width(Points, 1'b0);
+  localparam int unsigned ProductWidth = fft_width(Points, 1'b1, 0);
+  // Two exact products and the rounding constant, before the shift
+  localparam int unsigned SumWidth = SpecWidth + CoefWidth + 1;
+  localparam int unsigned ShiftedWidth = SumWidth - CoefFrac;
+
+  typedef logic signed [SpecWidth-1:0] spec_part_t;
+  typedef logic signed [ProductWidth-1:0] product_part_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [ShiftedWidth-1:0] shifted_t;
+  typedef struct packed {
+    spec_part_t re;
+    spec_part_t im;
+  } cplx_spec_t;
+  typedef struct packed {
+    product_part_t re;
+    product_part_t im;
+  } cplx_product_t;
+  typedef cplx_spec_t [Polarizations-1:0][Points-1:0] spectra_t;
+  typedef cplx_product_t [Polarizations-1:0][Points-1:0] products_t;
+  typedef cplx_coef_t [Points-1:0] bank_t;
+
+  function automatic bank_t delay_bank();
+    bank_t bank;
+    for (int unsigned k = 0; k < Points; k++) begin
+      bank[k] = delay_coef(Points, k);
+    end
+    return bank;
+  endfunction
+
+  localparam bank_t DelayBank = delay_bank();
+  localparam sum_t Half = sum_t'(1) <<< (CoefFrac - 1);
+
+  localparam shifted_t ProductMax = shifted_t'(2 ** (ProductWidth - 1) - 1);
+  localparam shifted_t ProductMin = shifted_t'(-(2 ** (ProductWidth - 1)));
+
+  info_t first_info_q;
+  info_t second_info_q;
+  spectra_t spectra;
+  spectra_t spectra_q;
+  products_t products;
+  products_t products_q;
+  bank_t active_q;
+  logic load;
+  logic [Polarizations-1:0][Points-1:0] overflow;
+
+  // Bank load
+  assign load   = advance_i && info_i.apply;
+  assign load_o = load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= DelayBank;
+    end else if (load) begin
+      active_q <= shadow_i;
+    end
+  end
+
+  assign active_o = active_q;
+
+  // Sideband
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_info_q  <= '0;
+      second_info_q <= '0;
+    end else if (advance_i) begin
+      first_info_q  <= info_i;
+      second_info_q <= first_info_q;
+    end
+  end
+
+  assign info_o = second_info_q;
+
+  // Stage 1: spectrum register
+  assign spectra[0] = spec_x_i;
+  assign spectra[1] = spec_y_i;
+
+  cpr_pipe #(
+      .Depth (1),
+      .data_t(spectra_t)
+  ) u_spectra (
+      .clk_i(clk_i),
+      .advance_i(advance_i),
+      .data_i(spectra),
+      .data_o(spectra_q)
+  );
+
+  // Stage 2: products and rounding
+  // Each part is written as one sum with the rounding constant, so that synthesis builds a single adder tree
+  // for both products. This is the tightest path of the unit.
+  always_comb begin
+    for (int unsigned p = 0; p < Polarizations; p++) begin
+      for (int unsigned k = 0; k < Points; k++) begin
+        sum_t re_sum;
+        sum_t im_sum;
+        shifted_t re_shifted;
+        shifted_t im_shifted;
+        re_sum = sum_t'(spectra_q[p][k].re) * sum_t'(active_q[k].re) -
+            sum_t'(spectra_q[p][k].im) * sum_t'(active_q[k].im) + Half;
+        im_sum = sum_t'(spectra_q[p][k].re) * sum_t'(active_q[k].im) +
+            sum_t'(spectra_q[p][k].im) * sum_t'(active_q[k].re) + Half;
+        re_shifted = shifted_t'(re_sum >>> CoefFrac);
+        im_shifted = shifted_t'(im_sum >>> CoefFrac);
+        products[p][k].re = product_part_t'(re_shifted);
+        products[p][k].im = product_part_t'(im_shifted);
+        overflow[p][k] = re_shifted > ProductMax || re_shifted < ProductMin ||
+            im_shifted > ProductMax || im_shifted < ProductMin;
+      end
+    end
+  end
+
+  cpr_pipe #(
+      .Depth (1),
+      .data_t(products_t)
+  ) u_products (
+      .clk_i(clk_i),
+      .advance_i(advance_i),
+      .data_i(products),
+      .data_o(products_q)
+  );
+
+  assign product_x_o = products_q[0];
+  assign product_y_o = products_q[1];
+
+  // Assertions
+`ifndef SYNTHESIS
+  // The disable terms read the reset as a plain signal, which Verilator takes for a synchronous use
+  // verilator lint_off SYNCASYNCNET
+  // Loads since reset, and the count that the slot in stage 1 must be multiplied with. Both are registered
+  // so that the check reads no $past of a combinational value.
+  logic [7:0] bank_epoch_q;
+  logic [7:0] first_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_epoch_q  <= '0;
+      first_epoch_q <= '0;
+    end else begin
+      if (load) bank_epoch_q <= bank_epoch_q + 1'b1;
+      if (advance_i) first_epoch_q <= bank_epoch_q + 8'(load);
+    end
+  end
+
+  a_load_is_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_o == (advance_i && info_i.apply));
+  a_bank_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !load_o |=> $stable(active_o));
+  a_bank_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_o |=> active_o == $past(shadow_i));
+  a_one_bank_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i |-> bank_epoch_q == first_epoch_q);
+  a_info_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i |=> $stable(
+      first_info_q
+  ) && $stable(
+      second_info_q
+  ));
+  a_info_steps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i |=> first_info_q == $past(
+      info_i
+  ) && second_info_q == $past(
+      first_info_q
+  ));
+  a_products_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i && first_info_q.valid |-> overflow == '0);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
