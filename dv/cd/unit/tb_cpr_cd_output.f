@@ -1,0 +1,1 @@
+bench_cpr_cd_output.sv
