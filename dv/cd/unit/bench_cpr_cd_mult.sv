@@ -346,10 +346,14 @@ module bench_cpr_cd_mult #(
         continue;
       end
 
-      // Stall more often around a tag, so that it meets stalls on both sides
+      // Stall more often around a tag, so that it meets stalls on both sides, but seldom between two tags,
+      // so that loads also come at consecutive edges
       stall_request = ($urandom_range(99) < stall_percent);
-      if ((next_slot < slots.size() && slots[next_slot].apply) ||
-          (stage_first >= 0 && slots[stage_first].apply)) begin
+      if (next_slot < slots.size() && slots[next_slot].apply && stage_first >= 0 &&
+          slots[stage_first].apply) begin
+        stall_request = ($urandom_range(9) == 0);
+      end else if ((next_slot < slots.size() && slots[next_slot].apply) ||
+                   (stage_first >= 0 && slots[stage_first].apply)) begin
         stall_request = ($urandom_range(1) == 0);
       end
 
