@@ -152,6 +152,7 @@ module cpr_cd_mult #(
 `ifndef SYNTHESIS
   // The disable terms read the reset as a plain signal, which Verilator takes for a synchronous use
   // verilator lint_off SYNCASYNCNET
+
   // Loads since reset, and the count that the slot in stage 1 must be multiplied with. Both are registered
   // so that the check reads no $past of a combinational value.
   logic [7:0] bank_epoch_q;
@@ -174,17 +175,18 @@ module cpr_cd_mult #(
   a_bank_loaded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_o |=> active_o == $past(shadow_i));
   a_one_bank_per_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i |-> bank_epoch_q == first_epoch_q);
-  a_info_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i |=> $stable(
-      first_info_q
-  ) && $stable(
-      second_info_q
-  ));
-  a_info_steps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i |-> bank_epoch_q == first_epoch_q);
+  a_first_info_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i |=> $stable(first_info_q));
+  a_second_info_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !advance_i |=> $stable(second_info_q));
+  a_first_info_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i |=> first_info_q == $past(
       info_i
-  ) && second_info_q == $past(
+  ));
+  a_second_info_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i |=> second_info_q == $past(
       first_info_q
   ));
   a_products_fit :
