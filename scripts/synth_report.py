@@ -250,24 +250,218 @@ def unit_slacks(paths):
     return units
 
 
+IDENTIFIER = r"(?:\\\S+|[A-Za-z_][\w$]*)"
+REFERENCE = re.compile(r"(?<![\w'$\\])(" + IDENTIFIER + r")(?:\s*\[(\d+)(?::(\d+))?\])?")
+LITERAL = re.compile(r"^(\d+)'[sS]?([bdhBDH])([0-9a-fA-F_xzXZ]+)$")
+SUM = re.compile(r"^\S+\s*[-+]\s*\S+$|^-\s*\S+$")
+
+
+def literal_value(text):
+    """Value of a sized literal, read as signed in its width, or None."""
+    found = LITERAL.match(text.strip())
+    if not found or re.search(r"[xzXZ]", found.group(3)):
+        return None
+    width = int(found.group(1))
+    value = int(found.group(3).replace("_", ""), {"b": 2, "d": 10, "h": 16}[found.group(2).lower()])
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def odd_part(value):
+    value = abs(value)
+    while value and value % 2 == 0:
+        value //= 2
+    return value
+
+
+def module_body(text, name):
+    """Lines of one module of the word-level design."""
+    found = re.search(r"\bmodule\s+\\?" + re.escape(name) + r"\s*\(", text)
+    if not found:
+        raise ReportError(f"words: no module {name}")
+    end = text.find("\nendmodule", found.end())
+    if end < 0:
+        raise ReportError(f"words: module {name} has no end")
+    return text[found.end():end].splitlines()
+
+
+class WordModule:
+    """Definitions, widths and registers of one module, enough to follow bits through it."""
+
+    def __init__(self, lines):
+        self.widths = {}
+        self.defs = {}
+        self.registers = set()
+        self.users = {}
+        self.products = []
+        for line in lines:
+            stripped = line.strip().rstrip(",")
+            declared = re.match(r"^(?:input|output|inout|wire|reg)\b(?:\s+(?:reg|wire|signed))*\s*"
+                                r"(?:\[(\d+):(\d+)\])?\s*(" + IDENTIFIER + r")\s*;?$", stripped)
+            if declared:
+                high, low = declared.group(1), declared.group(2)
+                width = int(high) - int(low) + 1 if high is not None else 1
+                self.widths[declared.group(3)] = width
+                continue
+            for stored in re.finditer(r"(" + IDENTIFIER + r")\s*(?:\[[^\]]*\])?\s*<=", stripped):
+                self.registers.add(stored.group(1))
+            assigned = re.match(r"^assign\s+(" + IDENTIFIER + r")\s*=\s*(.+?)\s*;$", stripped)
+            if not assigned:
+                continue
+            name, expression = assigned.groups()
+            self.defs[name] = expression
+            for reference in REFERENCE.finditer(expression):
+                self.users.setdefault(reference.group(1), []).append(name)
+            product = re.match(r"^(\S+)\s*\*\s*(\S+)$", expression)
+            if product:
+                left, right = product.groups()
+                for signal, constant in ((left, right), (right, left)):
+                    value = literal_value(constant)
+                    if value is not None and literal_value(signal) is None and odd_part(value) > 1:
+                        self.products.append((name, signal, odd_part(value)))
+                        break
+
+    def width(self, name):
+        return self.widths.get(name, 1)
+
+    def bits(self, name, low, high, memo, depth=0):
+        """Register and port bits that bits low to high of a signal are formed from."""
+        expression = self.defs.get(name)
+        if expression is None or name in self.registers:
+            return {(name, bit) for bit in range(low, high + 1)}
+        key = (name, low, high)
+        if key in memo:
+            return memo[key]
+        if depth > 2000:
+            raise ReportError(f"words: the bits of {name} run too deep")
+        memo[key] = set()
+        expression = expression.strip()
+        found = set()
+        cast = re.match(r"^\$(?:un)?signed\((.+)\)$", expression)
+        piece = cast.group(1).strip() if cast else expression
+        reference = REFERENCE.fullmatch(piece)
+        concat = re.match(r"^\{(.+)\}$", expression)
+        if reference:
+            source, first, last = reference.groups()
+            offset = int(last if last is not None else first) if first is not None else 0
+            top = int(first) if first is not None else self.width(source) - 1
+            for bit in range(low, high + 1):
+                at = min(offset + bit, top)
+                found |= self.bits(source, at, at, memo, depth + 1)
+        elif concat and "{" not in concat.group(1):
+            parts = [part.strip() for part in concat.group(1).split(",")]
+            position = 0
+            for part in reversed(parts):
+                value = literal_value(part)
+                if value is not None:
+                    position += int(LITERAL.match(part).group(1))
+                    continue
+                inner = REFERENCE.fullmatch(part)
+                if not inner:
+                    raise ReportError(f"words: a concatenation not understood: {expression}")
+                source, first, last = inner.groups()
+                width = (int(first) - int(last if last is not None else first) + 1) if first is not None \
+                    else self.width(source)
+                offset = int(last if last is not None else first) if first is not None else 0
+                for bit in range(max(low, position), min(high, position + width - 1) + 1):
+                    found |= self.bits(source, offset + bit - position, offset + bit - position, memo, depth + 1)
+                position += width
+        else:
+            for inner in REFERENCE.finditer(expression):
+                source, first, last = inner.groups()
+                if first is None:
+                    found |= self.bits(source, 0, self.width(source) - 1, memo, depth + 1)
+                else:
+                    found |= self.bits(source, int(last if last is not None else first), int(first), memo,
+                                       depth + 1)
+        memo[key] = found
+        return found
+
+    def sums(self, name):
+        """The adds and subtracts that a product reaches through casts, aliases and slices."""
+        found = set()
+        waiting = [name]
+        seen = set()
+        while waiting:
+            signal = waiting.pop()
+            for user in self.users.get(signal, []):
+                if user in seen:
+                    continue
+                seen.add(user)
+                expression = self.defs[user].strip()
+                if SUM.match(expression):
+                    found.add(user)
+                elif re.match(r"^(\$(?:un)?signed\(\S+\)|\S+\[[\d:]+\]|\S+)$", expression):
+                    waiting.append(user)
+        return found
+
+
+def twiddle_products(text, module):
+    """Twiddle products of one transform: the number, the count of each size and the number with equal parts.
+
+    Every product of a signal by a constant that is not a power of two is one real part of a twiddle product.
+    Parts whose inputs share a register bit, or whose results meet in one add, belong to the same product."""
+    words = WordModule(module_body(text, module))
+    parent = list(range(len(words.products)))
+
+    def root(index):
+        while parent[index] != index:
+            parent[index] = parent[parent[index]]
+            index = parent[index]
+        return index
+
+    owner = {}
+    memo = {}
+    for index, (name, signal, _) in enumerate(words.products):
+        reference = REFERENCE.fullmatch(signal)
+        if not reference:
+            raise ReportError(f"words: a product operand not understood in {module}: {signal}")
+        source, first, last = reference.groups()
+        if first is None:
+            inputs = words.bits(source, 0, words.width(source) - 1, memo)
+        else:
+            inputs = words.bits(source, int(last if last is not None else first), int(first), memo)
+        for key in inputs | {("sum", total) for total in words.sums(name)}:
+            if key in owner:
+                parent[root(index)] = root(owner[key])
+            else:
+                owner[key] = index
+    groups = {}
+    for index, (_, _, constant) in enumerate(words.products):
+        groups.setdefault(root(index), []).append(constant)
+    sizes = {}
+    for constants in groups.values():
+        sizes[len(constants)] = sizes.get(len(constants), 0) + 1
+    equal_parts = sum(1 for constants in groups.values() if len(set(constants)) == 1)
+    return len(groups), len(words.products), sizes, equal_parts
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", type=Path, required=True, help="folder of the run")
     parser.add_argument("--top", required=True)
-    parser.add_argument("--lanes", type=int, required=True)
+    size = parser.add_mutually_exclusive_group(required=True)
+    size.add_argument("--lanes", type=int)
+    size.add_argument("--size", help="the build's size as the title gives it, for a block without lanes")
     parser.add_argument("--area-limit", type=float, required=True, help="mm2 of standard cells")
     parser.add_argument("--multiply-limit", type=float,
                         help="real filter multiplies per symbol per polarization, where the block has a limit")
-    parser.add_argument("--filter-instance", default=FILTER_INSTANCE, help="instance whose products are counted")
+    parser.add_argument("--filter-instance", help=f"instance whose products are counted (default {FILTER_INSTANCE} "
+                        "where no twiddle instances are given)")
+    parser.add_argument("--twiddle-instances", nargs="+", default=[],
+                        help="transforms whose twiddle products are counted, one line each")
+    parser.add_argument("--estimate-per-unit", action="store_true",
+                        help="also give each unit's worst slack among the latest paths of the layout estimate")
     parser.add_argument("--out", type=Path, required=True)
     args = parser.parse_args()
+    filter_instance = args.filter_instance or (None if args.twiddle_instances else FILTER_INSTANCE)
 
     try:
         modules, hierarchy_area = parse_cell_usage(read(args.dir / "cell_usage.rpt"))
         results = parse_results(read(args.dir / "results.rpt"))
         log = parse_log(read(args.dir / "synth.log"))
         endpoints = parse_endpoints(read(args.dir / "endpoints.rpt"))
-        words = parse_words(read(args.dir / "words.v"))
+        words_text = read(args.dir / "words.v")
+        words = parse_words(words_text)
         estimate = parse_estimate(read(args.dir / "estimate.rpt"))
         seconds = int(read(args.dir / "wall_seconds.txt").strip())
         netlist = args.dir / f"{args.top}.v"
@@ -301,23 +495,38 @@ def main():
         if module_base(module) not in {module_base(word_module) for word_module in words}:
             print(f"synth_report: module {module} of {name} is not in the word-level design", file=sys.stderr)
             return 1
-        word_module = next(word_module for word_module in words
-                           if word_module == module or module_base(word_module) == module_base(module))
+        word_module = module if module in words else next(
+            word_module for word_module in words if module_base(word_module) == module_base(module))
         products[name] = count_products(words, word_module, {})
-    if args.filter_instance not in products:
-        print(f"synth_report: no instance {args.filter_instance} in {args.top}", file=sys.stderr)
+    if filter_instance is not None:
+        if filter_instance not in products:
+            print(f"synth_report: no instance {filter_instance} in {args.top}", file=sys.stderr)
+            return 1
+        multiplies = products[filter_instance]
+        if multiplies == 0:
+            print(f"synth_report: no product under {filter_instance}", file=sys.stderr)
+            return 1
+        per_lane = multiplies / args.lanes
+        # The joint filter serves both polarizations, so a beat carries 2 * lanes symbols
+        per_symbol = multiplies / (2 * args.lanes)
+
+    twiddles = {}
+    placed = dict(instances)
+    try:
+        for name in args.twiddle_instances:
+            if name not in placed:
+                raise ReportError(f"no instance {name} in {args.top}")
+            twiddles[name] = twiddle_products(words_text, placed[name])
+            if twiddles[name][0] == 0:
+                raise ReportError(f"no twiddle product found in {name} ({placed[name]})")
+    except ReportError as error:
+        print(f"synth_report: {error}", file=sys.stderr)
         return 1
-    multiplies = products[args.filter_instance]
-    if multiplies == 0:
-        print(f"synth_report: no product under {args.filter_instance}", file=sys.stderr)
-        return 1
-    per_lane = multiplies / args.lanes
-    # The joint filter serves both polarizations, so a beat carries 2 * lanes symbols
-    per_symbol = multiplies / (2 * args.lanes)
 
     total_mm2 = total / UM2_PER_MM2
     lines = []
-    lines.append(f"Synthesis of {args.top}, {args.lanes} lanes, slow corner, clock {log['period']} ps")
+    size = f"{args.lanes} lanes" if args.lanes is not None else args.size
+    lines.append(f"Synthesis of {args.top}, {size}, slow corner, clock {log['period']} ps")
     lines.append("")
     lines.append("Area per unit (standard cells, hierarchy kept)")
     lines.append(f"  {'instance':<18} {'module':<24} {'um2':>10} {'mm2':>8} {'share':>7}")
@@ -336,6 +545,18 @@ def main():
     lines.append("  latest paths by the layout estimate (slack ps, start -> end):")
     for slack, start, end in estimate[:PATH_LINES]:
         lines.append(f"    {slack:8.1f}  {start} -> {end}")
+    if args.estimate_per_unit:
+        # The estimate names only its latest few paths, so a unit without one of them has at least the
+        # slack of the last path listed
+        lines.append(f"  worst slack by the layout estimate per unit of the endpoint, among its {len(estimate)} "
+                     "latest paths (ps):")
+        listed = unit_slacks(estimate)
+        for unit in [name for name, _, _ in sorted(rows, key=lambda row: -row[2])] + ["top level"]:
+            if unit in listed:
+                slack, _, start, end = listed[unit]
+                lines.append(f"    {unit:<18} {slack:8.1f}  {start} -> {end}")
+            else:
+                lines.append(f"    {unit:<18} at least {estimate[-1][0]:.1f}, no path among those listed")
     lines.append(f"  worst slack with ideal clocks and fan-out wires, before repair: "
                  f"{results['worst_slack']:.1f} ps, total negative {results['tns']:.1f} ps")
     lines.append("  worst paths before repair, one per pair of words (slack ps, start -> end):")
@@ -349,14 +570,26 @@ def main():
     for name, module, _ in sorted(rows, key=lambda row: -products[row[0]]):
         if products[name]:
             lines.append(f"  {name:<18} {products[name]:6d}")
-    lines.append(f"  filter ({args.filter_instance}) per lane: {per_lane:.2f}")
-    if args.multiply_limit is not None:
-        verdict = "met" if per_symbol <= args.multiply_limit else "MISSED"
-        lines.append(f"  filter per symbol per polarization: {per_symbol:.2f} (target at most "
-                     f"{args.multiply_limit:g}: {verdict})")
-    else:
-        lines.append(f"  filter per symbol per polarization: {per_symbol:.2f}")
+    if filter_instance is not None:
+        lines.append(f"  filter ({filter_instance}) per lane: {per_lane:.2f}")
+        if args.multiply_limit is not None:
+            verdict = "met" if per_symbol <= args.multiply_limit else "MISSED"
+            lines.append(f"  filter per symbol per polarization: {per_symbol:.2f} (target at most "
+                         f"{args.multiply_limit:g}: {verdict})")
+        else:
+            lines.append(f"  filter per symbol per polarization: {per_symbol:.2f}")
     lines.append("")
+    if twiddles:
+        lines.append("Non-trivial twiddle products per transform, counted in the word-level design")
+        lines.append("  Each product of a signal by a constant other than a power of two is one part, and parts")
+        lines.append("  whose inputs share a register bit or whose results meet in one add are one product.")
+        lines.append(f"  {'instance':<18} {'products':>8} {'parts':>6} {'equal parts':>12}  parts a product")
+        for name, (count, parts, sizes, equal_parts) in twiddles.items():
+            spread = ", ".join(f"{number} x {size}" for size, number in sorted(sizes.items()))
+            lines.append(f"  {name:<18} {count:8d} {parts:6d} {equal_parts:12d}  {spread}")
+        lines.append("  Equal parts are products whose parts all use one constant up to sign and powers of two,")
+        lines.append("  which are the multiples of exp(j pi/4).")
+        lines.append("")
     lines.append("Run")
     lines.append(f"  wall time {seconds} s, cpu {results['cpu']:.0f} s, peak memory {int(results['memory'])} MB")
 
