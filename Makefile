@@ -21,7 +21,7 @@ MAKE_CASES ?= $(PYTHON) dv/model/make_cases.py --out $(CASES)
 MAKE_TARGETS ?= $(PYTHON) dv/model/targets.py --out $(CASES)
 CHECK_TARGETS ?= $(PYTHON) dv/model/check_targets.py
 MODEL_TEST ?= $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/test_model.py
-KNOWN_ISSUES ?= dv/known_issues.txt dv/eq/known_issues.txt
+KNOWN_ISSUES ?= dv/known_issues.txt dv/eq/known_issues.txt dv/cd/known_issues.txt
 TB_LIST ?= dv/tb/tb.f
 TB_TOP ?= tb_cpr_top
 CASE_ARG ?= +case_dir=
@@ -29,8 +29,8 @@ CASE_ARG ?= +case_dir=
 # Units whose mutants run in CI
 MUTANT_UNITS ?= ingress regs freq freq_est modrem wiener unwrap derot monitors
 
-# Shipped builds, the engine's and the equalizer's
-BUILD_NAMES := full layout eq_full eq_layout
+# Shipped builds of the engine, the equalizer and the compensator
+BUILD_NAMES := full layout eq_full eq_layout cd_full cd_layout
 top_full := cpr_top
 list_full := $(RTL_DIR)/cpr.f
 top_layout := cpr_top_layout
@@ -39,6 +39,10 @@ top_eq_full := cpr_eq_top
 list_eq_full := $(RTL_DIR)/eq/cpr_eq.f
 top_eq_layout := cpr_eq_top_layout
 list_eq_layout := $(RTL_DIR)/eq/cpr_eq_layout.f
+top_cd_full := cpr_cd_top
+list_cd_full := $(RTL_DIR)/cd/cpr_cd.f
+top_cd_layout := cpr_cd_top_layout
+list_cd_layout := $(RTL_DIR)/cd/cpr_cd_layout.f
 
 VERILATOR_WAIVERS := lint/verilator.vlt
 SLANG_WAIVERS := lint/slang.f
@@ -76,7 +80,7 @@ FORMAT_FILES = $(shell find rtl dv -name "*.sv" -o -name "*.svh" | sort)
 
 .PHONY: ci lint elab test test-verilator mutants synth format-check check-tools clean
 .PHONY: lint-steps elab-steps test-steps test-top test-targets test-model test-units cases check-one mutant-steps
-.PHONY: ci-steps ci-formal ci-engine ci-eq ci-models ci-checks
+.PHONY: ci-steps ci-formal ci-engine ci-eq ci-cd ci-models ci-checks
 
 # Every check leaves build/results/<group>/<name>.status and .log. A failure listed in dv/known_issues.txt
 # (a test name and a reason per line) is reported but does not fail the run.
@@ -85,7 +89,7 @@ FORMAT_FILES = $(shell find rtl dv -name "*.sv" -o -name "*.svh" | sort)
 # compiles. Each lane keeps the order its steps need, so every case folder is written once, before the
 # simulator, the coverage runs and the mutants read it. Each step's wall and processor time goes to
 # build/results/steps.
-CI_LANES := ci-formal ci-eq ci-engine ci-models ci-checks
+CI_LANES := ci-formal ci-eq ci-cd ci-engine ci-models ci-checks
 # Proofs at a time beside the other lanes
 CI_FORMAL_JOBS ?= 3
 
@@ -106,6 +110,12 @@ ci-eq:
 	-@$(TIMED) eq_coverage -- $(MAKE) --no-print-directory eq-coverage-steps
 	-@$(TIMED) eq_mutants -- $(MAKE) --no-print-directory eq-mutant-steps
 
+ci-cd:
+	-@$(TIMED) cd_top -- $(MAKE) --no-print-directory -k cd-test-top
+	-@$(TIMED) cd_targets -- $(MAKE) --no-print-directory -k cd-test-targets
+	-@$(TIMED) cd_coverage -- $(MAKE) --no-print-directory cd-coverage-steps
+	-@$(TIMED) cd_mutants -- $(MAKE) --no-print-directory cd-mutant-steps
+
 ci-engine:
 	-@$(TIMED) top -- $(MAKE) --no-print-directory -k test-top
 	-@$(TIMED) targets -- $(MAKE) --no-print-directory -k test-targets
@@ -115,11 +125,13 @@ ci-engine:
 ci-models:
 	-@$(TIMED) eq_model -- $(MAKE) --no-print-directory -k eq-test-model
 	-@$(TIMED) model -- $(MAKE) --no-print-directory -k test-model
+	-@$(TIMED) cd_model -- $(MAKE) --no-print-directory -k cd-test-model
 
 ci-checks:
 	-@$(TIMED) lint -- $(MAKE) --no-print-directory -k -j$(JOBS) lint-steps elab-steps
 	-@$(TIMED) units -- $(MAKE) --no-print-directory -k test-units
 	-@$(TIMED) eq_units -- $(MAKE) --no-print-directory -k eq-test-units
+	-@$(TIMED) cd_units -- $(MAKE) --no-print-directory -k cd-test-units
 
 # Lint
 lint:
@@ -131,6 +143,8 @@ lint-steps: $(BUILD_NAMES:%=lint-verilator-%) $(BUILD_NAMES:%=lint-slang-%)
 
 waivers_eq_full := lint/eq.vlt
 waivers_eq_layout := lint/eq.vlt
+waivers_cd_full := lint/cd.vlt
+waivers_cd_layout := lint/cd.vlt
 
 lint-verilator-%:
 	@$(RECORD) lint/verilator-$* -- verilator --lint-only -Wall -Mdir $(BUILD)/lint/$* $(VERILATOR_WAIVERS) $(waivers_$*) \
@@ -154,11 +168,12 @@ elab-%:
 # Simulation
 test:
 	@rm -rf $(RESULTS_DIR)/top $(RESULTS_DIR)/model $(RESULTS_DIR)/unit $(RESULTS_DIR)/eq_top \
-	  $(RESULTS_DIR)/eq_model $(RESULTS_DIR)/eq_unit
+	  $(RESULTS_DIR)/eq_model $(RESULTS_DIR)/eq_unit $(RESULTS_DIR)/cd_top $(RESULTS_DIR)/cd_model \
+	  $(RESULTS_DIR)/cd_unit
 	-@$(MAKE) --no-print-directory -k test-steps
-	@$(SUMMARY) top model unit eq_top eq_model eq_unit
+	@$(SUMMARY) top model unit eq_top eq_model eq_unit cd_top cd_model cd_unit
 
-test-steps: test-top test-targets test-model test-units eq-test-steps
+test-steps: test-top test-targets test-model test-units eq-test-steps cd-test-steps
 
 # The model writes one folder per case, and the testbench gets +case_dir=FOLDER. Every testbench prints
 # TEST PASSED or TEST FAILED.
@@ -226,16 +241,22 @@ verilator-steps:
 	  echo $$? >$(VERILATOR_DIR)/run/$$0.rc' <$(BUILD)/top/list.txt
 	@$(JUDGE) verilator $(BUILD)/top/list.txt $(VERILATOR_DIR)/run
 
-# One test on a given RTL folder, for mutants: make check-one TEST=top/<case> or TEST=unit/<name>
+# One test on a given RTL folder, for mutants: make check-one TEST=top/<case> or TEST=unit/<name>, and
+# likewise eq_top/, eq_unit/, cd_top/ and cd_unit/
 test_kind = $(firstword $(subst /, ,$(TEST)))
 test_name = $(lastword $(subst /, ,$(TEST)))
-one_top = $(if $(filter top,$(test_kind)),$(TB_TOP),$(if $(filter eq_top,$(test_kind)),$(EQ_TB_TOP),tb_$(test_name)))
+one_top = $(strip $(if $(filter top,$(test_kind)),$(TB_TOP),$(if $(filter eq_top,$(test_kind)),$(EQ_TB_TOP),\
+  $(if $(filter cd_top,$(test_kind)),$(CD_TB_TOP),tb_$(test_name)))))
 one_files = $(if $(filter top,$(test_kind)),$(top_files),$(if $(filter eq_top,$(test_kind)),$(eq_top_files),\
-  $(if $(filter eq_unit,$(test_kind)),$(call eq_unit_files,$(test_name)),$(call unit_files,$(test_name)))))
+  $(if $(filter eq_unit,$(test_kind)),$(call eq_unit_files,$(test_name)),\
+  $(if $(filter cd_top,$(test_kind)),$(cd_top_files),\
+  $(if $(filter cd_unit,$(test_kind)),$(call cd_unit_files,$(test_name)),$(call unit_files,$(test_name)))))))
 one_arg = $(if $(filter top,$(test_kind)),$(CASE_ARG)$(CASES)/$(test_name),\
   $(if $(filter eq_top,$(test_kind)),$(CASE_ARG)$(EQ_CASES)/$(test_name),\
   $(if $(filter eq_unit,$(test_kind)),$(call eq_unit_args,$(test_name),$(BUILD)/vectors),\
-  $(call args_$(test_name),$(BUILD)/vectors))))
+  $(if $(filter cd_top,$(test_kind)),$(CASE_ARG)$(CD_CASES)/$(test_name),\
+  $(if $(filter cd_unit,$(test_kind)),$(call cd_unit_args,$(test_name),$(BUILD)/vectors),\
+  $(call args_$(test_name),$(BUILD)/vectors))))))
 
 check-one:
 	@mkdir -p $(BUILD)/vectors
@@ -243,6 +264,8 @@ check-one:
 	@$(if $(filter unit,$(test_kind)),$(if $(vectors_$(test_name)),$(call vectors_$(test_name),$(BUILD)/vectors)))
 	@$(if $(filter eq_unit,$(test_kind)),$(if $(call eq_vectors,$(test_name)),$(PYTHON) \
 	  $(call eq_vectors,$(test_name)) --out $(BUILD)/vectors))
+	@$(if $(filter cd_unit,$(test_kind)),$(if $(call cd_vectors,$(test_name)),$(PYTHON) \
+	  $(call cd_vectors,$(test_name)) --out $(BUILD)/vectors))
 	@echo "$(test_name) $(SEED) $(one_arg)" >$(BUILD)/one.txt
 	@$(call sim_batch,$(BUILD)/one,$(BUILD)/one.txt,$(one_files),$(one_top))
 	@$(JUDGE) test $(BUILD)/one.txt $(BUILD)/one
@@ -255,9 +278,10 @@ mutants:
 
 mutant-steps:
 	-@$(MAKE) --no-print-directory engine-mutant-steps
-	@$(MAKE) --no-print-directory eq-mutant-steps
+	-@$(MAKE) --no-print-directory eq-mutant-steps
+	@$(MAKE) --no-print-directory cd-mutant-steps
 
-.PHONY: engine-mutant-steps eq-mutant-steps
+.PHONY: engine-mutant-steps eq-mutant-steps cd-mutant-steps
 
 engine-mutant-steps:
 	@$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --results $(RESULTS_DIR)/mutant \
@@ -465,10 +489,12 @@ COVERAGE_BUILD_TIMEOUT ?= 1200
 .PHONY: coverage coverage-steps
 
 coverage:
-	@rm -rf $(RESULTS_DIR)/coverage $(COVERAGE_DIR) $(RESULTS_DIR)/eq_coverage $(EQ_COVERAGE_DIR)
+	@rm -rf $(RESULTS_DIR)/coverage $(COVERAGE_DIR) $(RESULTS_DIR)/eq_coverage $(EQ_COVERAGE_DIR) \
+	  $(RESULTS_DIR)/cd_coverage $(CD_COVERAGE_DIR)
 	-@$(MAKE) --no-print-directory coverage-steps
 	-@$(MAKE) --no-print-directory eq-coverage-steps
-	@$(SUMMARY) coverage eq_coverage
+	-@$(MAKE) --no-print-directory cd-coverage-steps
+	@$(SUMMARY) coverage eq_coverage cd_coverage
 
 coverage-steps:
 	@[ -s $(BUILD)/top/list.txt ] || $(MAKE) --no-print-directory cases
@@ -698,3 +724,219 @@ eq-gls-steps:
 	@$(call gls_batch,$(EQ_GLS_DIR)/netlist,$(EQ_GLS_DIR)/list.txt,$(EQ_GLS_FILES),$(EQ_TB_TOP))
 	@$(JUDGE) eq_gls/netlist $(EQ_GLS_DIR)/list.txt $(EQ_GLS_DIR)/netlist
 	-@$(call eq_gls_monitor_check,netlist)
+
+# Dispersion compensator
+# The compensator has its own cases, testbench, unit testbenches, model checks, coverage and layout. Its
+# results go to the groups cd_top, cd_unit, cd_model, cd_coverage, cd_synth, cd_gls and cd_equiv.
+CD_BUILD ?= $(BUILD)/cd
+CD_CASES ?= $(CD_BUILD)/cases
+CD_CASE_DEFS ?= dv/cd/tests/cases
+CD_TB_LIST ?= dv/cd/tb/tb.f
+CD_TB_TOP ?= tb_cpr_cd_top
+CD_CASE_WRITER ?= $(PYTHON) dv/cd/model/make_cases.py
+CD_MAKE_CASES ?= $(CD_CASE_WRITER) --out $(CD_CASES)
+CD_TARGETS ?= $(PYTHON) dv/cd/model/cd_targets.py
+CD_MODEL_TESTS ?= $(wildcard dv/cd/model/test_*.py)
+CD_MODEL_TIMEOUT ?= 600
+CD_UNIT_DIR ?= dv/cd/unit
+CD_MUTANT_TABLE ?= dv/cd/mutants.tsv
+CD_MUTANT_UNITS ?= cd_regs cd_coef cd_ingress cd_fft cd_mult cd_output
+cd_top_files = -F $(RTL_DIR)/cd/cpr_cd.f -F $(CD_TB_LIST)
+
+# Unit testbenches: dv/cd/unit/tb_<module>.sv with top module tb_<module>, built with rtl/cd/cpr_cd.f and
+# dv/cd/unit/tb_<module>.f if present. A module cpr_cd_<name> with dv/cd/unit/<name>_vectors.py gets its
+# vectors written by that script with --out FOLDER, and its testbench gets +vectors=FOLDER.
+CD_UNIT_NAMES = $(patsubst $(CD_UNIT_DIR)/tb_%.sv,%,$(wildcard $(CD_UNIT_DIR)/tb_*.sv))
+cd_vectors = $(wildcard $(CD_UNIT_DIR)/$(patsubst cpr_cd_%,%,$(1))_vectors.py)
+cd_unit_args = $(if $(call cd_vectors,$(1)),+vectors=$(2))
+cd_unit_files = -F $(RTL_DIR)/cd/cpr_cd.f $(if $(wildcard $(CD_UNIT_DIR)/tb_$(1).f),-F $(CD_UNIT_DIR)/tb_$(1).f) \
+  $(CD_UNIT_DIR)/tb_$(1).sv
+
+.PHONY: cd-test cd-test-steps cd-cases cd-test-top cd-test-targets cd-test-model cd-test-units
+.PHONY: cd-coverage cd-coverage-steps
+
+cd-test:
+	@rm -rf $(RESULTS_DIR)/cd_top $(RESULTS_DIR)/cd_model $(RESULTS_DIR)/cd_unit
+	-@$(MAKE) --no-print-directory -k cd-test-steps
+	@$(SUMMARY) cd_top cd_model cd_unit
+
+cd-test-steps: cd-test-top cd-test-targets cd-test-model cd-test-units
+
+cd-cases:
+	@rm -rf $(CD_CASES)
+	@$(RESULTS) run --quiet --timeout $(CD_MODEL_TIMEOUT) cd_top/make_cases -- $(CD_MAKE_CASES)
+	@mkdir -p $(CD_BUILD)/top
+	@find $(CD_CASES) -mindepth 1 -maxdepth 1 -type d -printf '%f\n' | sort \
+	  | awk '{ print $$1, "$(SEED)", "$(CASE_ARG)$(CD_CASES)/" $$1 }' >$(CD_BUILD)/top/list.txt
+	@if [ ! -s $(CD_BUILD)/top/list.txt ]; then \
+	  $(RECORD) cd_top/cases -- sh -c 'echo "no case folders in $(CD_CASES)"; exit 1'; fi
+
+cd-test-top: cd-cases
+	@$(RECORD) cd_top/build -- $(call sim_build_check,$(cd_top_files),$(CD_TB_TOP))
+	@$(call sim_batch,$(CD_BUILD)/top/run,$(CD_BUILD)/top/list.txt,$(cd_top_files),$(CD_TB_TOP))
+	@$(JUDGE) cd_top $(CD_BUILD)/top/list.txt $(CD_BUILD)/top/run
+
+# The specification's targets, measured on the beats the RTL delivered in every case whose definition has a
+# "targets" key. Each check is recorded as cd_top/<case>/target.
+cd-test-targets:
+	@names=$$( { grep -l '"targets"[[:space:]]*:' $(CD_CASE_DEFS)/*.json 2>/dev/null || true; } \
+	  | xargs -r -n1 basename | sed 's/\.json$$//'); \
+	if [ -z "$$names" ]; then \
+	  $(RECORD) cd_top/targets -- sh -c 'echo "no case with targets in $(CD_CASE_DEFS)"; exit 1' || true; fi; \
+	for name in $$names; do $(RECORD) cd_top/$$name/target -- sh -c 'test -d "$$1" || \
+	  { echo "no case folder $$1"; exit 1; }; shift; exec "$$@"' check $(CD_CASES)/$$name \
+	  $(CD_TARGETS) $(CD_CASES)/$$name || true; done
+
+cd-test-model:
+	-@$(RESULTS) run --quiet --timeout $(CD_MODEL_TIMEOUT) cd_model/test_model -- sh -c \
+	  'test -n "$(CD_MODEL_TESTS)" || { echo "no model test in dv/cd/model"; exit 1; }; \
+	  exec $(PYTHON) -m pytest -q -s -p no:cacheprovider $(CD_MODEL_TESTS)'
+
+cd-test-units:
+	@if [ -z "$(CD_UNIT_NAMES)" ]; then \
+	  $(RECORD) cd_unit/testbenches -- sh -c 'echo "no unit testbench in $(CD_UNIT_DIR)"; exit 1' || true; \
+	else $(MAKE) --no-print-directory -k -j$(JOBS) $(CD_UNIT_NAMES:%=cd-unit-%); fi
+
+cd-unit-%:
+	@rm -rf $(CD_BUILD)/unit/$*
+	@mkdir -p $(CD_BUILD)/unit/$*/vectors
+	@$(if $(call cd_vectors,$*),$(RECORD) cd_unit/$*-vectors -- $(PYTHON) $(call cd_vectors,$*) \
+	  --out $(CD_BUILD)/unit/$*/vectors)
+	@echo "$* $(SEED) $(call cd_unit_args,$*,$(CD_BUILD)/unit/$*/vectors)" >$(CD_BUILD)/unit/$*/list.txt
+	@$(call sim_batch,$(CD_BUILD)/unit/$*/run,$(CD_BUILD)/unit/$*/list.txt,$(call cd_unit_files,$*),tb_$*)
+	@$(JUDGE) cd_unit $(CD_BUILD)/unit/$*/list.txt $(CD_BUILD)/unit/$*/run
+
+# Line and branch coverage of rtl/cd over the compensator's top-level cases, as for the engine
+CD_COVERAGE_DIR := $(CD_BUILD)/coverage
+CD_COVERAGE_EXCLUSIONS ?= dv/cd/coverage_exclusions.txt
+CD_COVER_POINTS ?= dv/cd/tb/cover_points.txt
+
+cd-coverage:
+	@rm -rf $(RESULTS_DIR)/cd_coverage $(CD_COVERAGE_DIR)
+	-@$(MAKE) --no-print-directory cd-coverage-steps
+	@$(SUMMARY) cd_coverage
+
+cd-coverage-steps:
+	@[ -s $(CD_BUILD)/top/list.txt ] || $(MAKE) --no-print-directory cd-cases
+	@mkdir -p $(CD_COVERAGE_DIR)/obj $(CD_COVERAGE_DIR)/run
+	@$(RESULTS) run --quiet --timeout $(COVERAGE_BUILD_TIMEOUT) cd_coverage/build -- verilator \
+	  $(VERILATOR_TB_FLAGS) --coverage-line --coverage-user --output-split-cfuncs 1000 -j $(JOBS) \
+	  -Mdir $(CD_COVERAGE_DIR)/obj $(cd_top_files) --top-module $(CD_TB_TOP) -o sim
+	@xargs -P $(JOBS) -L 1 bash -c 'timeout $(CASE_TIMEOUT) $(CD_COVERAGE_DIR)/obj/sim +verilator+seed+$$1 \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(CD_COVERAGE_DIR)/run/$$0.dat "$${@:2}" \
+	  >$(CD_COVERAGE_DIR)/run/$$0.log 2>&1; echo $$? >$(CD_COVERAGE_DIR)/run/$$0.rc' <$(CD_BUILD)/top/list.txt
+	@$(JUDGE) cd_coverage $(CD_BUILD)/top/list.txt $(CD_COVERAGE_DIR)/run
+	@$(RECORD) cd_coverage/merge -- sh -c 'ls $(CD_COVERAGE_DIR)/run/*.dat >/dev/null && \
+	  verilator_coverage --write $(CD_COVERAGE_DIR)/merged.dat $(CD_COVERAGE_DIR)/run/*.dat'
+	-@$(RESULTS) run cd_coverage/report -- $(PYTHON) scripts/coverage_report.py $(CD_COVERAGE_DIR)/merged.dat \
+	  --rtl $(RTL_DIR)/cd --exclusions $(CD_COVERAGE_EXCLUSIONS) --goal $(COVERAGE_GOAL) \
+	  --missed $(CD_COVERAGE_DIR)/missed.txt
+	@$(RESULTS) run cd_coverage/cover_points -- $(PYTHON) scripts/coverage_report.py \
+	  $(CD_COVERAGE_DIR)/merged.dat --rtl $(RTL_DIR)/cd --cover-points $(CD_COVER_POINTS)
+
+# Mutants of the compensator, from their own table, on copies of the RTL folder
+cd-mutant-steps:
+	@[ -s $(CD_BUILD)/top/list.txt ] || $(MAKE) --no-print-directory cd-cases
+	@$(PYTHON) scripts/mutants.py --table $(CD_MUTANT_TABLE) run --units "$(CD_MUTANT_UNITS)" \
+	  --results $(RESULTS_DIR)/mutant --build $(BUILD)/mutants --rtl $(RTL_DIR) --cases $(CASES) \
+	  --eq-cases $(EQ_CASES) --cd-cases $(CD_CASES) --jobs $(JOBS)
+
+# Synthesis of the full compensator at the slow corner, outside CI, with the units kept apart for the area
+# table. The four transforms are two variants of one module, so the table lists them by instance. The report
+# counts each transform's twiddle products in the word-level design: a product of a signal by a constant
+# that is not a power of two is one part of a twiddle product, and parts that share an input bit or a sum are
+# one twiddle product.
+CD_SYNTH_DIR ?= $(CD_BUILD)/synth
+CD_SYNTH_SDC ?= syn/cd/cpr_cd.sdc
+CD_SYNTH_KEEP := cpr_cd_regs cpr_cd_coef cpr_cd_ingress cpr_cd_fft cpr_cd_mult cpr_cd_output
+CD_TRANSFORMS := u_fft_x u_fft_y u_ifft_x u_ifft_y
+CD_AREA_LIMIT_MM2 := 0.3
+
+.PHONY: cd-synth
+
+cd-synth:
+	@rm -rf $(CD_SYNTH_DIR) $(RESULTS_DIR)/cd_synth
+	@mkdir -p $(CD_SYNTH_DIR)
+	@start=$$(date +%s); \
+	  $(call synth_run,$(top_cd_full),$(list_cd_full),$(CD_SYNTH_SDC),$(CD_SYNTH_DIR),$(CD_SYNTH_KEEP)) \
+	    >$(CD_SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(CD_SYNTH_DIR)/synth.log; \
+	    $(RECORD) cd_synth/synthesis -- sh -c 'echo "synthesis failed, see $(CD_SYNTH_DIR)/synth.log"; exit 1'; \
+	    exit 1; }; \
+	  echo $$(( $$(date +%s) - start )) >$(CD_SYNTH_DIR)/wall_seconds.txt
+	@$(RECORD) cd_synth/report -- $(PYTHON) scripts/synth_report.py --dir $(CD_SYNTH_DIR) --top $(top_cd_full) \
+	  --size "96 samples a beat, N = 128" --area-limit $(CD_AREA_LIMIT_MM2) --twiddle-instances $(CD_TRANSFORMS) \
+	  --estimate-per-unit --out $(CD_SYNTH_DIR)/report.txt
+	@cat $(CD_SYNTH_DIR)/report.txt
+
+# Layout of the compensator's layout build (N = 32) under the stock OpenROAD flow for ASAP7, outside CI. The
+# engine's recipes run with the compensator's top, file list, constraints and flow settings, and write to
+# build/cd/pnr. The routed netlist, its constraints, parasitics, reports and the synthesis stages end up in
+# build/cd/pnr/out.
+CD_PNR_DIR ?= $(CD_BUILD)/pnr
+CD_PNR_CONFIG ?= syn/cd/layout/config.mk
+cd_pnr_settings = PNR_DIR=$(CD_PNR_DIR) PNR_CONFIG=$(CD_PNR_CONFIG) SYNTH_SDC=$(CD_SYNTH_SDC) \
+  top_layout=$(top_cd_layout) list_layout=$(list_cd_layout)
+
+.PHONY: cd-pnr cd-pnr-synth cd-pnr-flow cd-pnr-report cd-equiv cd-gls cd-gls-steps
+
+cd-pnr:
+	@$(MAKE) --no-print-directory cd-pnr-synth
+	@$(MAKE) --no-print-directory cd-pnr-flow
+	@$(MAKE) --no-print-directory cd-pnr-report
+
+cd-pnr-synth cd-pnr-flow cd-pnr-report:
+	@$(MAKE) --no-print-directory $(patsubst cd-%,%,$@) $(cd_pnr_settings)
+
+# Equivalence of the layout build's netlist to its RTL, outside CI. By default the netlist is the one
+# synthesized for the router, and CD_EQUIV_NETLIST with CD_EQUIV_STAGES names the routed one. Only a proof
+# passes.
+CD_EQUIV_DIR ?= $(CD_BUILD)/equiv
+CD_EQUIV_NETLIST ?= $(CD_PNR_DIR)/synth/$(top_cd_layout).v
+CD_EQUIV_STAGES ?= $(CD_PNR_DIR)/synth/stages
+CD_EQUIV_THREADS ?= 4
+CD_EQUIV_WALL_S ?= 10800
+
+cd-equiv: EQUIV_THREADS = $(CD_EQUIV_THREADS)
+cd-equiv: EQUIV_WALL_S = $(CD_EQUIV_WALL_S)
+cd-equiv:
+	@rm -rf $(RESULTS_DIR)/cd_equiv
+	-@$(RESULTS) run --timeout $(EQUIV_TIMEOUT) cd_equiv/$(top_cd_layout) -- $(call equiv_run,\
+	  $(CD_EQUIV_DIR)/$(top_cd_layout),$(top_cd_layout),$(list_cd_layout),$(CD_EQUIV_NETLIST),$(CD_EQUIV_STAGES))
+	@$(SUMMARY) cd_equiv
+
+# Gate-level simulation of the layout build, outside CI. The cases come from the model's layout build and run
+# first on the RTL and then on the netlist, by default the one synthesized for the router (CD_GLS_NETLIST
+# names another, such as the routed one). Every flip-flop of the netlist starts at X. The monitor of dv/cd/gls
+# is bound into both runs and fails a case whose control outputs are unknown after reset, and every case must
+# show its closing line, so that a run without the monitor fails.
+CD_GLS_DIR ?= $(CD_BUILD)/gls
+CD_GLS_NETLIST ?= $(CD_PNR_DIR)/synth/$(top_cd_layout).v
+CD_GLS_CASES ?= reset_delay reset_mid_traffic backpressure_random apply_mid_traffic register_map
+CD_GLS_TIMEOUT ?= 3600
+CD_GLS_MONITOR ?= dv/cd/gls/cpr_cd_gls_monitor.sv
+CD_GLS_LIST ?= dv/cd/gls/gls.f
+CD_GLS_FILES = $(CD_GLS_NETLIST) -F $(CD_GLS_LIST)
+CD_GLS_RTL_FILES = +define+CPR_CD_TB_LAYOUT -F $(list_cd_layout) -F $(CD_TB_LIST) $(CD_GLS_MONITOR)
+# $(call cd_gls_monitor_check,RUN)
+cd_gls_monitor_check = $(RECORD) cd_gls/$(1)_monitor -- sh -c 'for name in $(CD_GLS_CASES); do \
+  grep -H "^gls monitor: [1-9]" $(CD_GLS_DIR)/$(1)/$$name.log || { echo "$$name: no monitor line"; exit 1; }; done'
+
+cd-gls:
+	@rm -rf $(RESULTS_DIR)/cd_gls $(CD_GLS_DIR)
+	-@$(MAKE) --no-print-directory cd-gls-steps
+	@$(SUMMARY) cd_gls
+
+cd-gls-steps: CASE_TIMEOUT = $(CD_GLS_TIMEOUT)
+cd-gls-steps:
+	@mkdir -p $(CD_GLS_DIR)
+	@$(RECORD) cd_gls/netlist -- sh -c 'ls -l $(CD_GLS_NETLIST) && test -s $(CD_GLS_NETLIST)'
+	@$(RESULTS) run --quiet --timeout $(CD_MODEL_TIMEOUT) cd_gls/make_cases -- env CPR_CD_BUILD=layout \
+	  $(CD_CASE_WRITER) --out $(CD_GLS_DIR)/cases $(CD_GLS_CASES)
+	@for name in $(CD_GLS_CASES); do echo "$$name $(SEED) $(CASE_ARG)$(CD_GLS_DIR)/cases/$$name"; done \
+	  >$(CD_GLS_DIR)/list.txt
+	@$(call sim_batch,$(CD_GLS_DIR)/rtl,$(CD_GLS_DIR)/list.txt,$(CD_GLS_RTL_FILES),$(CD_TB_TOP))
+	@$(JUDGE) cd_gls/rtl $(CD_GLS_DIR)/list.txt $(CD_GLS_DIR)/rtl
+	-@$(call cd_gls_monitor_check,rtl)
+	@$(call gls_batch,$(CD_GLS_DIR)/netlist,$(CD_GLS_DIR)/list.txt,$(CD_GLS_FILES),$(CD_TB_TOP))
+	@$(JUDGE) cd_gls/netlist $(CD_GLS_DIR)/list.txt $(CD_GLS_DIR)/netlist
+	-@$(call cd_gls_monitor_check,netlist)

@@ -281,12 +281,12 @@ def locate(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
-def plant(row, build):
+def plant(row, build, source):
     root = build / row["id"]
     shutil.rmtree(root, ignore_errors=True)
     rtl = root / "rtl"
-    shutil.copytree("rtl", rtl)
-    target = rtl / pathlib.Path(row["file"]).relative_to("rtl")
+    shutil.copytree(source, rtl)
+    target = rtl / pathlib.Path(row["file"]).relative_to(source)
     lines = target.read_text().splitlines()
     index = locate(lines, row)
     if index is None:
@@ -309,7 +309,8 @@ def check(test, rtl, root, args):
     test_name = test.split("/")[-1]
     command = [
         "make", "--no-print-directory", "check-one", f"TEST={test}", f"RTL_DIR={rtl}", f"BUILD={root}",
-        f"RESULTS_DIR={root}/results", f"CASES={args.cases}", f"EQ_CASES={args.eq_cases}", "JOBS=1",
+        f"RESULTS_DIR={root}/results", f"CASES={args.cases}", f"EQ_CASES={args.eq_cases}",
+        f"CD_CASES={args.cd_cases}", "JOBS=1",
         f"CASE_TIMEOUT={args.timeout}"
     ]
     root.mkdir(parents=True, exist_ok=True)
@@ -332,7 +333,7 @@ def check(test, rtl, root, args):
 def run_one(row, args, baseline):
     if baseline[row["test"]] != "pass":
         return row, "baseline-fails"
-    root = plant(row, pathlib.Path(args.build))
+    root = plant(row, pathlib.Path(args.build), args.rtl)
     if root is None:
         return row, "line-gone"
     outcome = check(row["test"], root / "rtl", root, args)
@@ -358,8 +359,9 @@ def check_table(rows):
     for row in rows:
         if not pathlib.Path(row["file"]).exists():
             problems.append(f"{row['id']}: no file {row['file']}")
-        if not re.fullmatch(r"(top|unit|eq_top|eq_unit)/\w+", row["test"]):
-            problems.append(f"{row['id']}: test {row['test']} is not top/, unit/, eq_top/ or eq_unit/<name>")
+        if not re.fullmatch(r"(top|unit|eq_top|eq_unit|cd_top|cd_unit)/\w+", row["test"]):
+            problems.append(f"{row['id']}: test {row['test']} is not top/, unit/, eq_top/, eq_unit/, cd_top/ or "
+                            f"cd_unit/<name>")
     return problems
 
 
@@ -388,7 +390,7 @@ def run(args):
     tests = sorted({row["test"] for row in chosen})
     baseline_root = pathlib.Path(args.build) / "baseline"
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        outcomes = pool.map(lambda test: check(test, "rtl", baseline_root / test.replace("/", "-"), args),
+        outcomes = pool.map(lambda test: check(test, args.rtl, baseline_root / test.replace("/", "-"), args),
                             tests)
         baseline = dict(zip(tests, outcomes))
     for test, outcome in baseline.items():
@@ -417,7 +419,8 @@ def main():
     p.add_argument("--files", nargs="+", required=True)
     p.add_argument("--lines", help="draw only from these lines of the one file, such as 120-150,212")
     p.add_argument("--count", type=int, required=True)
-    p.add_argument("--test", required=True, help="top/<case>, unit/<name>, eq_top/<case> or eq_unit/<name>")
+    p.add_argument("--test", required=True,
+                   help="top/<case>, unit/<name>, eq_top/<case>, eq_unit/<name>, cd_top/<case> or cd_unit/<name>")
     p.add_argument("--seed", type=int, default=DEFAULT_SEED)
     p.set_defaults(handler=draw)
     p = sub.add_parser("run", help="plant and test the rows of the enabled units")
@@ -427,6 +430,8 @@ def main():
     p.add_argument("--build", default="build/mutants")
     p.add_argument("--cases", default="build/cases")
     p.add_argument("--eq-cases", default="build/eq/cases")
+    p.add_argument("--cd-cases", default="build/cd/cases")
+    p.add_argument("--rtl", default="rtl", help="the RTL folder that each mutant copies")
     p.add_argument("--jobs", type=int, default=os.cpu_count())
     p.add_argument("--timeout", type=int, default=600, help="wall-clock seconds a run")
     p.add_argument("--update", action="store_true", help="write the outcomes into the table")
