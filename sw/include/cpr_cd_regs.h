@@ -1,0 +1,105 @@
+/* Alterf-CPR dispersion compensator register map */
+#ifndef CPR_CD_REGS_H
+#define CPR_CD_REGS_H
+
+#include <stdint.h>
+
+/* Masks are in place. A field reads as (value & MASK) >> SHIFT */
+
+/* Full build: N bins a bank, P samples of history, M samples a beat */
+#define CPR_CD_POINTS 128u
+#define CPR_CD_HISTORY 32u
+#define CPR_CD_SAMPLES 96u
+
+/* ID, read only */
+#define CPR_CD_ID_OFFSET 0x000u
+#define CPR_CD_ID_VALUE UINT32_C(0x43444310)
+#define CPR_CD_ID_MINOR_SHIFT 0
+#define CPR_CD_ID_MINOR_MASK UINT32_C(0x0000000F)
+#define CPR_CD_ID_MAJOR_SHIFT 4
+#define CPR_CD_ID_MAJOR_MASK UINT32_C(0x000000F0)
+#define CPR_CD_ID_BLOCK_SHIFT 8
+#define CPR_CD_ID_BLOCK_MASK UINT32_C(0xFFFFFF00)
+#define CPR_CD_ID_BLOCK_CDC UINT32_C(0x434443)
+
+/* COMMAND, write only, reads as zero. APPLY and GENERATE together are refused */
+#define CPR_CD_COMMAND_OFFSET 0x004u
+#define CPR_CD_COMMAND_RESET UINT32_C(0x00000000)
+#define CPR_CD_COMMAND_APPLY_SHIFT 0
+#define CPR_CD_COMMAND_APPLY_MASK UINT32_C(0x00000001)
+#define CPR_CD_COMMAND_GENERATE_SHIFT 1
+#define CPR_CD_COMMAND_GENERATE_MASK UINT32_C(0x00000002)
+#define CPR_CD_COMMAND_CLEAR_SHIFT 2
+#define CPR_CD_COMMAND_CLEAR_MASK UINT32_C(0x00000004)
+
+/* CHIRP, a in 2^-32 turn per squared bin, signed */
+#define CPR_CD_CHIRP_OFFSET 0x008u
+#define CPR_CD_CHIRP_RESET UINT32_C(0x00000000)
+#define CPR_CD_CHIRP_CHIRP_SHIFT 0
+#define CPR_CD_CHIRP_CHIRP_MASK UINT32_C(0xFFFFFFFF)
+
+/* EDGE, band edge E in bins, values above N/2 act as N/2 */
+#define CPR_CD_EDGE_OFFSET 0x00Cu
+#define CPR_CD_EDGE_RESET UINT32_C(0x00000040)
+#define CPR_CD_EDGE_EDGE_SHIFT 0
+#define CPR_CD_EDGE_EDGE_MASK UINT32_C(0x000000FF)
+
+/* POWER_WINDOW, 2^LOG accepted beats a window, values above 10 act as 10 */
+#define CPR_CD_POWER_WINDOW_OFFSET 0x010u
+#define CPR_CD_POWER_WINDOW_RESET UINT32_C(0x0000000A)
+#define CPR_CD_POWER_WINDOW_LOG_SHIFT 0
+#define CPR_CD_POWER_WINDOW_LOG_MASK UINT32_C(0x0000000F)
+#define CPR_CD_POWER_WINDOW_LOG_MAX 10u
+
+/* COEF_INDEX, bin and bank reached through COEF_DATA. INDEX steps after every access that is not refused */
+#define CPR_CD_COEF_INDEX_OFFSET 0x020u
+#define CPR_CD_COEF_INDEX_RESET UINT32_C(0x00000000)
+#define CPR_CD_COEF_INDEX_INDEX_SHIFT 0
+#define CPR_CD_COEF_INDEX_INDEX_MASK UINT32_C(0x000000FF)
+#define CPR_CD_COEF_INDEX_ACTIVE_SHIFT 16
+#define CPR_CD_COEF_INDEX_ACTIVE_MASK UINT32_C(0x00010000)
+#define CPR_CD_COEF_INDEX_ACTIVE_SHADOW 0u
+#define CPR_CD_COEF_INDEX_ACTIVE_ACTIVE 1u
+
+/* COEF_DATA, 12-bit parts sign-extended to 16 bits, unity 2^10, each within [-1024, 1024] */
+#define CPR_CD_COEF_DATA_OFFSET 0x024u
+#define CPR_CD_COEF_DATA_RE_SHIFT 0
+#define CPR_CD_COEF_DATA_RE_MASK UINT32_C(0x0000FFFF)
+#define CPR_CD_COEF_DATA_IM_SHIFT 16
+#define CPR_CD_COEF_DATA_IM_MASK UINT32_C(0xFFFF0000)
+#define CPR_CD_COEF_UNITY 1024
+#define CPR_CD_COEF_LIMIT 1024
+
+/* STATUS, read only */
+#define CPR_CD_STATUS_OFFSET 0x030u
+#define CPR_CD_STATUS_RESET UINT32_C(0x00000000)
+#define CPR_CD_STATUS_BUSY_SHIFT 0
+#define CPR_CD_STATUS_BUSY_MASK UINT32_C(0x00000001)
+#define CPR_CD_STATUS_PENDING_SHIFT 1
+#define CPR_CD_STATUS_PENDING_MASK UINT32_C(0x00000002)
+#define CPR_CD_STATUS_STARTED_SHIFT 2
+#define CPR_CD_STATUS_STARTED_MASK UINT32_C(0x00000004)
+
+/* Monitors, read only, reset 0 */
+/* Accepted beats, modulo 2^32 */
+#define CPR_CD_BEAT_COUNT_OFFSET 0x034u
+#define CPR_CD_BEAT_COUNT_COUNT_SHIFT 0
+#define CPR_CD_BEAT_COUNT_COUNT_MASK UINT32_C(0xFFFFFFFF)
+/* Saturated output components, saturating at 2^32 - 1, cleared by COMMAND.CLEAR */
+#define CPR_CD_SAT_COUNT_OFFSET 0x038u
+#define CPR_CD_SAT_COUNT_COUNT_SHIFT 0
+#define CPR_CD_SAT_COUNT_COUNT_MASK UINT32_C(0xFFFFFFFF)
+#define CPR_CD_SAT_COUNT_MAX UINT32_C(0xFFFFFFFF)
+/* Sum of re^2 + im^2 over the samples of the last complete window */
+#define CPR_CD_POWER_X_OFFSET 0x040u
+#define CPR_CD_POWER_X_POWER_SHIFT 0
+#define CPR_CD_POWER_X_POWER_MASK UINT32_C(0xFFFFFFFF)
+#define CPR_CD_POWER_Y_OFFSET 0x044u
+#define CPR_CD_POWER_Y_POWER_SHIFT 0
+#define CPR_CD_POWER_Y_POWER_MASK UINT32_C(0xFFFFFFFF)
+/* Complete power windows, modulo 2^32 */
+#define CPR_CD_POWER_COUNT_OFFSET 0x048u
+#define CPR_CD_POWER_COUNT_COUNT_SHIFT 0
+#define CPR_CD_POWER_COUNT_COUNT_MASK UINT32_C(0xFFFFFFFF)
+
+#endif /* CPR_CD_REGS_H */
