@@ -216,6 +216,36 @@ def parse_estimate(text):
     return sorted(paths)
 
 
+def estimate_units(text, instances):
+    """Worst listed slack by the layout estimate of each top-level instance, and its path.
+
+    A module built apart has a section of its own, whose paths count for every instance of it."""
+    units = {}
+    module = None
+    for line in text.splitlines():
+        header = re.match(r"^Module (\S+?): period", line)
+        if header:
+            module = header.group(1)
+            continue
+        if not line.startswith("Path from "):
+            continue
+        found = re.match(r"^Path from (\S+) to (\S+): starts at [0-9.]+, arrives at [0-9.]+, "
+                         r"is needed at [0-9.]+, slack (-?[0-9.]+)$", line)
+        if not found or module is None:
+            raise ReportError(f"estimate: not understood: {line}")
+        start, end, slack = found.group(1), found.group(2), float(found.group(3))
+        if any(placed == module for _, placed in instances):
+            owners = [name for name, placed in instances if placed == module]
+            start, end = f"{module}: {start}", end
+        else:
+            pin = end if "/" in end else start
+            owners = [pin.split("/", 1)[0] if "/" in pin else "top level"]
+        for owner in owners:
+            if owner not in units or slack < units[owner][0]:
+                units[owner] = (slack, start, end)
+    return units
+
+
 def register_name(pin):
     """A register's name without its bit, cell suffix and pin, to group the bits of one word."""
     name = re.sub(r"\$_[A-Z0-9_]+_/[A-Z]+$", "", pin)
@@ -273,38 +303,42 @@ def odd_part(value):
     return value
 
 
-def module_body(text, name):
-    """Lines of one module of the word-level design."""
+def module_statements(text, name):
+    """Statements of one module of the word-level design, without attributes, each on one line."""
     found = re.search(r"\bmodule\s+\\?" + re.escape(name) + r"\s*\(", text)
     if not found:
         raise ReportError(f"words: no module {name}")
     end = text.find("\nendmodule", found.end())
     if end < 0:
         raise ReportError(f"words: module {name} has no end")
-    return text[found.end():end].splitlines()
+    body = re.sub(r"\(\*.*?\*\)", " ", text[found.end():end], flags=re.S)
+    statements = [" ".join(statement.split()) for statement in body.split(";")]
+    # The port list ends the first statement
+    ports, _, first = statements[0].rpartition(")")
+    return [port.strip() for port in ports.split(",")] + [first.strip()] + statements[1:]
 
 
 class WordModule:
     """Definitions, widths and registers of one module, enough to follow bits through it."""
 
-    def __init__(self, lines):
+    def __init__(self, statements):
         self.widths = {}
         self.defs = {}
         self.registers = set()
         self.users = {}
         self.products = []
-        for line in lines:
-            stripped = line.strip().rstrip(",")
+        for statement in statements:
             declared = re.match(r"^(?:input|output|inout|wire|reg)\b(?:\s+(?:reg|wire|signed))*\s*"
-                                r"(?:\[(\d+):(\d+)\])?\s*(" + IDENTIFIER + r")\s*;?$", stripped)
+                                r"(?:\[(\d+):(\d+)\])?\s*(" + IDENTIFIER + r")$", statement)
             if declared:
                 high, low = declared.group(1), declared.group(2)
                 width = int(high) - int(low) + 1 if high is not None else 1
                 self.widths[declared.group(3)] = width
                 continue
-            for stored in re.finditer(r"(" + IDENTIFIER + r")\s*(?:\[[^\]]*\])?\s*<=", stripped):
-                self.registers.add(stored.group(1))
-            assigned = re.match(r"^assign\s+(" + IDENTIFIER + r")\s*=\s*(.+?)\s*;$", stripped)
+            if "<=" in statement:
+                for stored in re.finditer(r"(" + IDENTIFIER + r")\s*(?:\[[^\]]*\])?\s*<=", statement):
+                    self.registers.add(stored.group(1))
+            assigned = re.match(r"^assign\s+(" + IDENTIFIER + r")\s*=\s*(.+)$", statement)
             if not assigned:
                 continue
             name, expression = assigned.groups()
@@ -400,7 +434,7 @@ def twiddle_products(text, module):
 
     Every product of a signal by a constant that is not a power of two is one real part of a twiddle product.
     Parts whose inputs share a register bit, or whose results meet in one add, belong to the same product."""
-    words = WordModule(module_body(text, module))
+    words = WordModule(module_statements(text, module))
     parent = list(range(len(words.products)))
 
     def root(index):
@@ -462,7 +496,8 @@ def main():
         endpoints = parse_endpoints(read(args.dir / "endpoints.rpt"))
         words_text = read(args.dir / "words.v")
         words = parse_words(words_text)
-        estimate = parse_estimate(read(args.dir / "estimate.rpt"))
+        estimate_text = read(args.dir / "estimate.rpt")
+        estimate = parse_estimate(estimate_text)
         seconds = int(read(args.dir / "wall_seconds.txt").strip())
         netlist = args.dir / f"{args.top}.v"
         read(netlist)
@@ -546,17 +581,20 @@ def main():
     for slack, start, end in estimate[:PATH_LINES]:
         lines.append(f"    {slack:8.1f}  {start} -> {end}")
     if args.estimate_per_unit:
-        # The estimate names only its latest few paths, so a unit without one of them has at least the
-        # slack of the last path listed
-        lines.append(f"  worst slack by the layout estimate per unit of the endpoint, among its {len(estimate)} "
-                     "latest paths (ps):")
-        listed = unit_slacks(estimate)
+        # The estimate lists only the latest few paths of each kind, for the top and for each module built
+        # apart, so a unit may have none among them
+        try:
+            listed = estimate_units(estimate_text, instances)
+        except ReportError as error:
+            print(f"synth_report: {error}", file=sys.stderr)
+            return 1
+        lines.append("  worst slack by the layout estimate per unit, among the paths it lists (ps, worst path):")
         for unit in [name for name, _, _ in sorted(rows, key=lambda row: -row[2])] + ["top level"]:
             if unit in listed:
-                slack, _, start, end = listed[unit]
+                slack, start, end = listed[unit]
                 lines.append(f"    {unit:<18} {slack:8.1f}  {start} -> {end}")
             else:
-                lines.append(f"    {unit:<18} at least {estimate[-1][0]:.1f}, no path among those listed")
+                lines.append(f"    {unit:<18}        -  no path of it among those listed")
     lines.append(f"  worst slack with ideal clocks and fan-out wires, before repair: "
                  f"{results['worst_slack']:.1f} ps, total negative {results['tns']:.1f} ps")
     lines.append("  worst paths before repair, one per pair of words (slack ps, start -> end):")
