@@ -762,9 +762,19 @@ cd-test:
 
 cd-test-steps: cd-test-top cd-test-targets cd-test-model cd-test-units
 
+# The case writer also checks the model's own output where a case asks for it, one line a check in
+# model_checks.txt of the case folder. Each passed or failed check is recorded as cd_model/<case>/<check>, and
+# a skipped one is printed with its reason.
 cd-cases:
-	@rm -rf $(CD_CASES)
+	@rm -rf $(CD_CASES) $(RESULTS_DIR)/cd_model/*/
 	@$(RESULTS) run --quiet --timeout $(CD_MODEL_TIMEOUT) cd_top/make_cases -- $(CD_MAKE_CASES)
+	@for file in $$(find $(CD_CASES) -mindepth 2 -maxdepth 2 -name model_checks.txt | sort); do \
+	  name=$$(basename $$(dirname $$file)); mkdir -p $(RESULTS_DIR)/cd_model/$$name; \
+	  awk -v dir=$(RESULTS_DIR)/cd_model/$$name -v case=$$name '{ label = $$2; sub(/:$$/, "", label); \
+	    text = $$0; sub(/^[A-Z]+ [^ ]+ /, "", text); status = dir "/" label ".status" } \
+	    $$1 == "PASS" { print "pass " > status; close(status) } \
+	    $$1 == "FAIL" { print "fail " text > status; close(status); print "FAIL cd_model/" case "/" label } \
+	    $$1 == "SKIP" { print "SKIP cd_model/" case "/" label ": " text }' $$file; done
 	@mkdir -p $(CD_BUILD)/top
 	@find $(CD_CASES) -mindepth 1 -maxdepth 1 -type d -printf '%f\n' | sort \
 	  | awk '{ print $$1, "$(SEED)", "$(CASE_ARG)$(CD_CASES)/" $$1 }' >$(CD_BUILD)/top/list.txt
@@ -911,7 +921,8 @@ cd-equiv:
 # show its closing line, so that a run without the monitor fails.
 CD_GLS_DIR ?= $(CD_BUILD)/gls
 CD_GLS_NETLIST ?= $(CD_PNR_DIR)/synth/$(top_cd_layout).v
-CD_GLS_CASES ?= reset_delay reset_mid_traffic backpressure_random apply_mid_traffic register_map
+CD_GLS_CASES ?= reset_state_pure_delay reset_mid_traffic reset_under_backpressure register_map apply_with_beat \
+  gap_stall_same_a
 CD_GLS_TIMEOUT ?= 3600
 CD_GLS_MONITOR ?= dv/cd/gls/cpr_cd_gls_monitor.sv
 CD_GLS_LIST ?= dv/cd/gls/gls.f
