@@ -854,8 +854,8 @@ cd-mutant-steps:
 # Synthesis of the full compensator at the slow corner, outside CI, with the units kept apart for the area
 # table. The four transforms are two variants of one module, so the table lists them by instance. The report
 # counts each transform's twiddle products in the word-level design: a product of a signal by a constant
-# that is not a power of two is one part of a twiddle product, and parts that share an input bit or a sum are
-# one twiddle product.
+# that is not a power of two is one part of a twiddle product, and parts that share half their input bits or
+# feed one register bit are one twiddle product.
 CD_SYNTH_DIR ?= $(CD_BUILD)/synth
 CD_SYNTH_SDC ?= syn/cd/cpr_cd.sdc
 CD_SYNTH_KEEP := cpr_cd_regs cpr_cd_coef cpr_cd_ingress cpr_cd_fft cpr_cd_mult cpr_cd_output

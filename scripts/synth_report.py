@@ -283,7 +283,6 @@ def unit_slacks(paths):
 IDENTIFIER = r"(?:\\\S+|[A-Za-z_][\w$]*)"
 REFERENCE = re.compile(r"(?<![\w'$\\])(" + IDENTIFIER + r")(?:\s*\[(\d+)(?::(\d+))?\])?")
 LITERAL = re.compile(r"^(\d+)'[sS]?([bdhBDH])([0-9a-fA-F_xzXZ]+)$")
-SUM = re.compile(r"^\S+\s*[-+]\s*\S+$|^-\s*\S+$")
 
 
 def literal_value(text):
@@ -312,7 +311,8 @@ def module_statements(text, name):
     if end < 0:
         raise ReportError(f"words: module {name} has no end")
     body = re.sub(r"\(\*.*?\*\)", " ", text[found.end():end], flags=re.S)
-    statements = [" ".join(statement.split()) for statement in body.split(";")]
+    # An always block's closing end comes before the next statement
+    statements = [re.sub(r"^(?:end\s+)+", "", " ".join(statement.split())) for statement in body.split(";")]
     # The port list ends the first statement
     ports, _, first = statements[0].rpartition(")")
     return [port.strip() for port in ports.split(",")] + [first.strip()] + statements[1:]
@@ -327,6 +327,7 @@ class WordModule:
         self.registers = set()
         self.users = {}
         self.products = []
+        self.loads = []
         for statement in statements:
             declared = re.match(r"^(?:input|output|inout|wire|reg)\b(?:\s+(?:reg|wire|signed))*\s*"
                                 r"(?:\[(\d+):(\d+)\])?\s*(" + IDENTIFIER + r")$", statement)
@@ -336,8 +337,10 @@ class WordModule:
                 self.widths[declared.group(3)] = width
                 continue
             if "<=" in statement:
-                for stored in re.finditer(r"(" + IDENTIFIER + r")\s*(?:\[[^\]]*\])?\s*<=", statement):
+                for stored in re.finditer(r"(" + IDENTIFIER + r")\s*(?:\[[^\]]*\])?\s*<=\s*(\S+(?:\s*\[[\d:]+\])?)",
+                                          statement):
                     self.registers.add(stored.group(1))
+                    self.loads.append(stored.group(2))
             assigned = re.match(r"^assign\s+(" + IDENTIFIER + r")\s*=\s*(.+)$", statement)
             if not assigned:
                 continue
@@ -357,11 +360,14 @@ class WordModule:
     def width(self, name):
         return self.widths.get(name, 1)
 
-    def bits(self, name, low, high, memo, depth=0):
-        """Register and port bits that bits low to high of a signal are formed from."""
+    def bits(self, name, low, high, memo, stops=None, depth=0):
+        """Register and port bits that bits low to high of a signal are formed from. A signal in stops is
+        given as itself, with its value from stops, and not followed further."""
+        if stops is not None and name in stops:
+            return {stops[name]}
         expression = self.defs.get(name)
         if expression is None or name in self.registers:
-            return {(name, bit) for bit in range(low, high + 1)}
+            return set() if stops is not None else {(name, bit) for bit in range(low, high + 1)}
         key = (name, low, high)
         if key in memo:
             return memo[key]
@@ -380,7 +386,7 @@ class WordModule:
             top = int(first) if first is not None else self.width(source) - 1
             for bit in range(low, high + 1):
                 at = min(offset + bit, top)
-                found |= self.bits(source, at, at, memo, depth + 1)
+                found |= self.bits(source, at, at, memo, stops, depth + 1)
         elif concat and "{" not in concat.group(1):
             parts = [part.strip() for part in concat.group(1).split(",")]
             position = 0
@@ -397,35 +403,18 @@ class WordModule:
                     else self.width(source)
                 offset = int(last if last is not None else first) if first is not None else 0
                 for bit in range(max(low, position), min(high, position + width - 1) + 1):
-                    found |= self.bits(source, offset + bit - position, offset + bit - position, memo, depth + 1)
+                    found |= self.bits(source, offset + bit - position, offset + bit - position, memo, stops,
+                                       depth + 1)
                 position += width
         else:
             for inner in REFERENCE.finditer(expression):
                 source, first, last = inner.groups()
                 if first is None:
-                    found |= self.bits(source, 0, self.width(source) - 1, memo, depth + 1)
+                    found |= self.bits(source, 0, self.width(source) - 1, memo, stops, depth + 1)
                 else:
-                    found |= self.bits(source, int(last if last is not None else first), int(first), memo,
+                    found |= self.bits(source, int(last if last is not None else first), int(first), memo, stops,
                                        depth + 1)
         memo[key] = found
-        return found
-
-    def sums(self, name):
-        """The adds and subtracts that a product reaches through casts, aliases and slices."""
-        found = set()
-        waiting = [name]
-        seen = set()
-        while waiting:
-            signal = waiting.pop()
-            for user in self.users.get(signal, []):
-                if user in seen:
-                    continue
-                seen.add(user)
-                expression = self.defs[user].strip()
-                if SUM.match(expression):
-                    found.add(user)
-                elif re.match(r"^(\$(?:un)?signed\(\S+\)|\S+\[[\d:]+\]|\S+)$", expression):
-                    waiting.append(user)
         return found
 
 
@@ -433,7 +422,9 @@ def twiddle_products(text, module):
     """Twiddle products of one transform: the number, the count of each size and the number with equal parts.
 
     Every product of a signal by a constant that is not a power of two is one real part of a twiddle product.
-    Parts whose inputs share a register bit, or whose results meet in one add, belong to the same product."""
+    Parts whose inputs share at least half of their register bits, or that feed one register bit, belong to
+    the same product. Half and not one bit, because synthesis keeps one register for bits that are always
+    equal, such as the low bits of a butterfly's sum and difference, which different products then share."""
     words = WordModule(module_statements(text, module))
     parent = list(range(len(words.products)))
 
@@ -443,22 +434,46 @@ def twiddle_products(text, module):
             index = parent[index]
         return index
 
-    owner = {}
+    def join(first, second):
+        parent[root(first)] = root(second)
+
     memo = {}
+    inputs = []
+    readers = {}
     for index, (name, signal, _) in enumerate(words.products):
         reference = REFERENCE.fullmatch(signal)
         if not reference:
             raise ReportError(f"words: a product operand not understood in {module}: {signal}")
         source, first, last = reference.groups()
         if first is None:
-            inputs = words.bits(source, 0, words.width(source) - 1, memo)
+            bits = words.bits(source, 0, words.width(source) - 1, memo)
         else:
-            inputs = words.bits(source, int(last if last is not None else first), int(first), memo)
-        for key in inputs | {("sum", total) for total in words.sums(name)}:
-            if key in owner:
-                parent[root(index)] = root(owner[key])
-            else:
-                owner[key] = index
+            bits = words.bits(source, int(last if last is not None else first), int(first), memo)
+        inputs.append(bits)
+        for bit in bits:
+            readers.setdefault(bit, []).append(index)
+    stops = {name: index for index, (name, _, _) in enumerate(words.products)}
+    cones = {}
+    for load in words.loads:
+        reference = REFERENCE.fullmatch(load)
+        if not reference or literal_value(load) is not None:
+            continue
+        source, first, last = reference.groups()
+        low = int(last if last is not None else first) if first is not None else 0
+        high = int(first) if first is not None else words.width(source) - 1
+        for bit in range(low, high + 1):
+            feeding = sorted(words.bits(source, bit, bit, cones, stops))
+            for other in feeding[1:]:
+                join(feeding[0], other)
+    for index, bits in enumerate(inputs):
+        shared = {}
+        for bit in bits:
+            for other in readers[bit]:
+                if other > index:
+                    shared[other] = shared.get(other, 0) + 1
+        for other, count in shared.items():
+            if 2 * count >= min(len(bits), len(inputs[other])):
+                join(index, other)
     groups = {}
     for index, (_, _, constant) in enumerate(words.products):
         groups.setdefault(root(index), []).append(constant)
@@ -620,7 +635,7 @@ def main():
     if twiddles:
         lines.append("Non-trivial twiddle products per transform, counted in the word-level design")
         lines.append("  Each product of a signal by a constant other than a power of two is one part, and parts")
-        lines.append("  whose inputs share a register bit or whose results meet in one add are one product.")
+        lines.append("  whose inputs share half their register bits or that feed one register bit are one product.")
         lines.append(f"  {'instance':<18} {'products':>8} {'parts':>6} {'equal parts':>12}  parts a product")
         for name, (count, parts, sizes, equal_parts) in twiddles.items():
             spread = ", ".join(f"{number} x {size}" for size, number in sorted(sizes.items()))
