@@ -150,7 +150,8 @@ inside P = 32 for most of the ringing (see "Output relation"). An ``EDGE`` of N/
 everywhere, and with ``CHIRP`` = 0 the generator then writes the reset bank, the pure delay.
 
 The specified range is ±5,000 ps/nm at 16 GBd, two samples per symbol and a roll-off up to 0.2, with E set as
-above. Lower symbol rates need fewer samples of spread, because the spread scales with the square of the
+above, in the full build. The layout build (N = 32, P = 8) has no specified range, because it exists for
+layout and gate-level checks, and its tests use chirps and edges from the same formulas. Lower symbol rates need fewer samples of spread, because the spread scales with the square of the
 symbol rate.
 
 GENERATE
@@ -190,7 +191,7 @@ The register port is a 32-bit APB4 slave. It answers every access with ``PREADY`
 except in reset. ``PADDR`` is a byte address and its two low bits are ignored. ``PPROT`` is ignored. Writes
 honour ``PSTRB``, and a byte lane whose strobe is low keeps its old value, except for ``COEF_DATA`` (see
 below). Reserved bits read as zero and ignore writes. A refused access answers ``PSLVERR``, changes nothing
-and reads as zero.
+and reads as zero. ``PSLVERR`` is low outside the access phase.
 
 Register map
 ~~~~~~~~~~~~
@@ -243,7 +244,8 @@ Register          Bits   Field       Reset      Description
 ``POWER_COUNT``   31:0   COUNT       0          complete windows
 ================= ====== =========== ========== ================================================================
 
-``COMMAND`` bits are actions, so a write with all three bits low does nothing. A write whose ``PSTRB[0]`` is
+``EDGE`` and ``POWER_WINDOW`` read back as written, also where a value acts as a smaller one. ``COMMAND``
+bits are actions, so a write with all three bits low does nothing. A write whose ``PSTRB[0]`` is
 low also does nothing and answers without ``PSLVERR``, whatever its data and whether or not BUSY or PENDING is
 high, because the command bits are not written. ``CLEAR`` can be combined with either command, and it is
 refused with it.
