@@ -38,13 +38,13 @@
 #define CPR_CD_CHIRP_CHIRP_SHIFT 0
 #define CPR_CD_CHIRP_CHIRP_MASK UINT32_C(0xFFFFFFFF)
 
-/* EDGE, band edge E in bins, values above N/2 act as N/2 */
+/* EDGE, band edge E in bins, read back as written, values above N/2 act as N/2 */
 #define CPR_CD_EDGE_OFFSET 0x00Cu
 #define CPR_CD_EDGE_RESET UINT32_C(0x00000040)
 #define CPR_CD_EDGE_EDGE_SHIFT 0
 #define CPR_CD_EDGE_EDGE_MASK UINT32_C(0x000000FF)
 
-/* POWER_WINDOW, 2^LOG accepted beats a window, values above 10 act as 10 */
+/* POWER_WINDOW, 2^LOG accepted beats a window, read back as written, values above 10 act as 10 */
 #define CPR_CD_POWER_WINDOW_OFFSET 0x010u
 #define CPR_CD_POWER_WINDOW_RESET UINT32_C(0x0000000A)
 #define CPR_CD_POWER_WINDOW_LOG_SHIFT 0
