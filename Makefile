@@ -846,6 +846,8 @@ cd-coverage-steps:
 
 # Mutants of the compensator, from their own table, on copies of the RTL folder
 cd-mutant-steps:
+	@[ -s $(CD_MUTANT_TABLE) ] || { $(RECORD) mutant/cd_table -- sh -c 'echo "no mutant table $(CD_MUTANT_TABLE)"; \
+	  exit 1'; exit 1; }
 	@[ -s $(CD_BUILD)/top/list.txt ] || $(MAKE) --no-print-directory cd-cases
 	@$(PYTHON) scripts/mutants.py --table $(CD_MUTANT_TABLE) run --units "$(CD_MUTANT_UNITS)" \
 	  --results $(RESULTS_DIR)/mutant --build $(BUILD)/mutants --rtl $(RTL_DIR) --cases $(CASES) \
