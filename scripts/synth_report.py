@@ -172,7 +172,7 @@ def parse_log(text):
     if not result:
         raise ReportError("log: no FLOW-040 line with cells, area and slack")
     slack = float(result.group(6)) if result.group(6) else -float(result.group(7))
-    latest = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?);", text)
+    latest = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)(?: in module \S+)?;", text)
     if not latest:
         raise ReportError("log: no FLOW-046 line with the latest path")
     return {
