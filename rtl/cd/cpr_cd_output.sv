@@ -155,9 +155,10 @@ module cpr_cd_output #(
 `ifndef SYNTHESIS
   // The disable terms read the reset as a plain signal, which Verilator takes for a synchronous use
   // verilator lint_off SYNCASYNCNET
-  // No disable, because this checks reset itself
+  // No disable, because this checks reset itself. It starts at the edge after one in reset, because a
+  // two-state simulation that starts the synchronizer low gives the flip-flops behind it no reset edge.
   a_no_output_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !out_valid_o && !saturated_valid_o);
+  assert property (@(posedge clk_i) !rst_ni |=> !out_valid_o && !saturated_valid_o);
 
   a_push_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> push_ready);
