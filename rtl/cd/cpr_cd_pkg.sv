@@ -29,14 +29,12 @@ package cpr_cd_pkg;
   localparam int unsigned PhaseWidth = 32;  // phase and chirp, 2^-32 turn
   localparam int unsigned EdgeWidth = 8;  // band edge E, bins
   localparam int unsigned WindowFrac = 8;  // taper weights, unity 2^WindowFrac
-  localparam int unsigned TaperBins = 3;  // bins E+1 to E+3 get the taper, E+4 on get zero
   localparam int unsigned GenerateLatency = 4;  // busy for points + GenerateLatency cycles
 
   // Monitors and registers
   localparam int unsigned PowerLogWidth = 4;
   localparam int unsigned PowerLogMax = 10;  // window of 2^LOG accepted beats
   localparam int unsigned PowerWidth = 32;
-  localparam int unsigned PowerDelay = 3;  // acceptance of a window's last beat to visible sums
   localparam int unsigned CountWidth = 32;
   localparam int unsigned ApbAddrWidth = 12;
   localparam logic [31:0] IdValue = 32'h4344_4310;
