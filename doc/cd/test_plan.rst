@@ -193,3 +193,193 @@ seed)``, and its folder also holds ``inputs.npz`` (the samples with the channel'
 (the whole definition), from which ``dv/cd/model/cd_targets.py FOLDER`` measures the targets on
 ``received.txt``. Such a definition without a script sets CHIRP and EDGE from its ``setup``, generates and
 applies the bank and plays every beat of the channel.
+
+Testbench
+---------
+
+The top-level testbench ``tb_cpr_cd_top`` runs one case folder, given as ``+case_dir=FOLDER``, and prints
+``TEST PASSED`` or ``TEST FAILED`` with the reason of the first failure. It is built from ``dv/cd/tb/tb.f``
+after the RTL's file list. By default it instantiates ``cpr_cd_top``, and with ``+define+CPR_CD_TB_LAYOUT``
+it instantiates ``cpr_cd_top_layout`` and reads layout cases. It runs in the simulator and in Verilator from
+a random initial state (``+verilator+rand+reset+2``), which is how the coverage runs are made.
+
+============== ============================ ===================================================================
+Component      Module                       What it does and checks
+============== ============================ ===================================================================
+Stream source  ``cpr_cd_tb_stream_source``  Plays ``stim.txt``. It drives ``rst_ni``, the input stream and,
+                                            through the APB4 master, the register port. Every access must
+                                            complete with PREADY high, the expected PSLVERR and, for a read,
+                                            the expected data under its mask. A line that cannot be parsed
+                                            fails the case.
+APB4 master    ``cpr_cd_tb_apb_master``     Drives the setup and access phases one cycle at a time, as the
+                                            source steps it.
+Sink           ``cpr_cd_tb_sink``           Drives ``out_ready_i`` in the pattern that ``case.cfg`` names.
+Scoreboard     ``cpr_cd_tb_scoreboard``     Compares every delivered beat with ``expect.txt`` bit for bit,
+                                            prints the samples that differ and writes ``received.txt`` (one
+                                            beat a line and ``X`` at each reset). A reset may cut off only
+                                            beats that were accepted and still in flight.
+Port rules     ``cpr_cd_tb_port_rules``     Concurrent assertions at the ports and a slot model of the
+                                            pipeline and the output buffer (see below).
+Cover points   ``cpr_cd_tb_cover``          Cover properties at the ports, listed with their reasons in
+                                            ``dv/cd/tb/cover_points.txt``.
+============== ============================ ===================================================================
+
+Playing the stimulus
+~~~~~~~~~~~~~~~~~~~~
+
+Every reset segment, the power-on reset included, starts in the first cycle in which ``in_ready_o`` is high,
+three edges after the release. A segment with accesses between beats is played one line after the other,
+each line starting in the cycle after the previous one ended, so that an always-ready sink gives the
+cycle-exact register outcomes that the model writes. A ``B`` line offers its beat IDLE cycles after its
+start and ends when the beat is accepted, a ``W`` or ``R`` line takes a setup and an access cycle, and a
+``C`` line idles for its count. A segment with accesses during traffic follows the equalizer's rules: an
+access is placed by the number of beats accepted before it and aimed at an accept, stall or gap cycle, and
+the source holds a beat back only while an access placed before it is outstanding. The testbench prints
+how many accesses of each aim completed in each kind of cycle.
+
+A leading ``W`` or ``R`` line has its setup phase in the last cycle of the synchronizer, so that it
+completes in the first cycle after reset. A leading beat without idle cycles is offered from the release
+on, which checks that no beat is taken in reset, and is accepted in the first cycle after reset. A segment
+that mixes the two kinds of access fails, and so does a beat accepted before the first cycle after reset.
+
+Port rules
+~~~~~~~~~~
+
+The slot model moves a valid bit through the latency of the build (``cpr_cd_pkg::latency``, 17 or 13
+advancing cycles) in the cycles that the model takes to advance, and counts the beats in the two-entry
+output buffer. It checks in every cycle after reset that ``in_ready_o`` is high exactly when the buffer
+held fewer than two beats at the end of the previous cycle, and that ``out_valid_o`` is high exactly when
+the buffer holds a beat. This checks the stop rule in both directions and the latency of every beat under
+any sink. The assertions check the following:
+
+* in reset ``in_ready_o``, ``out_valid_o`` and PREADY are low, and after the release they stay low for
+  three edges and ``in_ready_o`` and PREADY are high after them
+* a beat waiting for ``out_ready_i`` keeps ``out_valid_o`` high and ``out_beat_o`` stable, and a valid
+  beat has no unknown bit
+* a stopped pipeline whose sink took nothing stays stopped in the next cycle
+* ``in_ready_o``, ``out_valid_o`` and PREADY are never unknown after reset
+* PREADY is high in every access phase outside reset, PSLVERR is high only in an access phase, and
+  PSLVERR and the read data are known at the end of an access
+
+In a two-state run from a random state, a flip-flop reset by the synchronizer's output sees no falling
+edge when that output starts low, and keeps its random value until the first clock edge. The first edge
+of the power-on reset is therefore not checked. Every later edge of every reset is.
+
+Watchdog
+~~~~~~~~
+
+The testbench counts the cycles in which something is outstanding (an offered beat, a register access, an
+accepted beat not yet delivered, or expected beats after the end of the stimulus) and nothing moves (no
+beat accepted or delivered, no access completed, no reset). When the count reaches ``watchdog`` the case
+fails, and for a mutant this counts as a kill. Idle cycles with nothing outstanding, such as a long ``C``
+line, are not counted.
+
+Cover points
+~~~~~~~~~~~~
+
+``make coverage`` requires every cover point of ``dv/cd/tb/cover_points.txt`` to be hit. The points cover
+input gaps of 0, 1, 2 and 3 or more cycles, a full output buffer, stalls with a beat waiting and inside an
+input gap, a sink that waits for valid, all-zero and full-scale input, full-scale output, APPLY and GENERATE
+accepted and refused, APPLY with an accepted beat, in a stopped cycle and with the input idle, PENDING and
+BUSY read high and then low, shadow writes, active reads, the wrap of ``COEF_INDEX`` from N - 1 to 0, every
+kind of refused access, a partial strobe write, an access and a beat in the first cycle after reset, a reset
+in mid-traffic and with a beat waiting, a change of ``POWER_COUNT``, a nonzero ``SAT_COUNT`` and CLEAR.
+
+The cover module tells the kinds of refused access apart from the address, the write data and the
+``COEF_INDEX`` writes it has seen, never from the design. A refusal that only BUSY or PENDING explains (a
+single APPLY or GENERATE, an otherwise valid shadow write, or a shadow read) is counted as such, and a
+saturated output part is counted as an output part at -128 or 127.
+
+Case settings
+~~~~~~~~~~~~~
+
+``case.cfg`` holds ``key=value`` lines, and a plusarg of the same key overrides a line. An unknown key or
+value fails the case.
+
+================= ======= =========================================================================
+Key               Default Meaning
+================= ======= =========================================================================
+``sink``          always  ``always``, ``random`` (ready with probability ``ready_pct``), ``wait_valid``
+                          (ready only after valid, after 0 to 3 cycles) or ``gap_stall`` (low ready
+                          aimed at idle input cycles, which the case must reach at least once)
+``ready_pct``     100     percentage of ready cycles of the random sink
+``seed``          1       seed of the sink's pattern and of the data on idle input cycles
+``watchdog``      2000    cycles without progress before the case fails
+``check_latency`` 0       1 also checks the latency in the scoreboard, with the ``always`` sink only
+================= ======= =========================================================================
+
+Targets
+-------
+
+Two accuracy targets of "Dispersion compensator interface" are measured on every ``target_*`` case, in the
+full build. ``dv/cd/model/cd_targets.py`` reads the case folder (``targets.json``, ``inputs.npz`` and the beats
+the RTL delivered in ``received.txt``) and fails on a miss, on a missing or short ``received.txt``, on a line it
+cannot parse and on a reset after the first beat. ``dv/cd/model/test_targets_model.py`` runs the same
+measurements with the bit-true model's output in place of the RTL's, so the model meets the targets before
+any simulation.
+
+The channel (``dv/cd/model/cd_channel.py``) sends random QPSK or 16QAM symbols on both polarizations at
+16 GBd with root-raised-cosine pulses at two samples per symbol (fs = 32 GS/s). The fibre multiplies the
+spectrum by exp(jπ D L λ^2 f^2 / c) at 1550 nm (the interface's convention) over one long FFT, and white Gaussian noise is added after
+it. The noise variance per sample is Es divided by the stated Es/N0, which is exactly the SNR at the output
+of a matched root-raised-cosine filter, so the pulse seen after that filter is a raised cosine. QPSK runs at
+Q = 9 dB (Es/N0 = 9 dB) and 16QAM at the Es/N0 of a pre-FEC BER of 2e-2 with Gray mapping per axis
+(12.71 dB). The sum is scaled so that each I and Q component has the stated rms against full scale 128, then
+rounded and clipped to 8 bits. The case sets ``CHIRP`` and ``EDGE`` as section "Chirp and band window" derives
+them, for example ``CHIRP`` = -5,378,022 at +5,000 ps/nm, and E = 36 for roll-off 0.1 and 39 for 0.2.
+
+Fixed-point error
+~~~~~~~~~~~~~~~~~
+
+The reference is the float64 form of the same overlap-save: the same blocks of P history and M new samples
+of the 8-bit input (zero history before the first beat), the exact chirp of the programmed ``CHIRP`` value
+and the exact window of ``EDGE``, with no rounding. The error ratio is the power of that reference over the
+power of the RTL output's difference from it, summed over every delivered sample of X and Y. The target is
+at least 30 dB.
+
+Q penalty
+~~~~~~~~~
+
+The ideal compensation takes the same 8-bit input, multiplies its spectrum over one long FFT by the exact
+inverse of the applied dispersion and delays it by P/2 samples. It has no block, truncation or window, so
+these count against the compensator. Both outputs then go through the same receiver:
+
+* a matched root-raised-cosine filter over one long FFT,
+* sampling at the known symbol centres, symbol k at output sample 2k + P/2,
+* one complex gain per polarization over the measured range, fitted by least squares against the sent
+  symbols (the receiver's phase and scale), and decisions with Gray bits per axis.
+
+Bit errors are counted on both polarizations over output beats 4 to 1197 of the 1,200 played, which leaves
+out the start, where both outputs see the zero samples before the stream. The BER gives Q = sqrt(2)
+erfcinv(2 BER) in dB, for 16QAM as well, and the penalty is the ideal's Q less the RTL's. The target is a
+penalty within ±0.2 dB. Because both outputs share the input and its noise, only the symbols decided
+differently contribute to the uncertainty. A jackknife over 20 blocks of the measured range gives the
+standard error, which is 0.005 to 0.017 dB with 1,200 beats (about 0.02 dB for QPSK across 12 seeds).
+
+Target cases
+~~~~~~~~~~~~
+
+Every case runs 1,200 beats with an always-ready sink, after GENERATE with the case's ``CHIRP`` and ``EDGE``
+and an APPLY before the first beat. The figures are the bit-true model's, measured by ``make cd-test-model``.
+
+==================================== ====== ====== ======== === ======== ======= ======= ==========
+Case                                 Format ps/nm  Roll-off rms Error dB Model Q Ideal Q Penalty dB
+==================================== ====== ====== ======== === ======== ======= ======= ==========
+``target_qpsk_plus5000_rolloff10``   QPSK   +5,000 0.1      1/8 33.55    9.009   9.059   +0.050
+``target_qpsk_minus5000_rolloff10``  QPSK   -5,000 0.1      1/4 39.47    8.988   8.984   -0.004
+``target_qpsk_plus5000_rolloff20``   QPSK   +5,000 0.2      1/4 39.49    9.029   9.044   +0.015
+``target_qpsk_minus5000_rolloff20``  QPSK   -5,000 0.2      1/8 33.60    9.008   9.013   +0.005
+``target_16qam_plus5000_rolloff10``  16QAM  +5,000 0.1      1/4 39.65    6.251   6.260   +0.009
+``target_16qam_minus5000_rolloff10`` 16QAM  -5,000 0.1      1/8 33.74    6.215   6.233   +0.018
+``target_16qam_plus5000_rolloff20``  16QAM  +5,000 0.2      1/8 33.77    6.196   6.231   +0.035
+``target_16qam_minus5000_rolloff20`` 16QAM  -5,000 0.2      1/4 39.67    6.240   6.240   +0.000
+``target_fixed_point_rms8``          16QAM  0      0.1      1/8 33.80    6.229   6.238   +0.008
+``target_fixed_point_rms4``          16QAM  0      0.2      1/4 39.81    6.237   6.236   -0.001
+==================================== ====== ====== ======== === ======== ======= ======= ==========
+
+The model's test also runs shorter records (600 beats) at every 1,250 ps/nm from -5,000 to +5,000, both
+roll-offs and input levels of 1/8, 3/16 and 1/4 in turn, for both formats. The error ratio stays between
+33.6 and 39.8 dB and the penalty within ±0.04 dB. It checks as well that the fibre's response times the
+compensator's float64 chirp of the rounded ``CHIRP`` value, without window, is the pure delay of P/2 samples
+to within 2e-6 at every bin, and that the opposite sign leaves an error of order one, which fixes the sign
+convention of channel and compensator.
