@@ -30,11 +30,9 @@ module cpr_cd_order_fv #(
 
   // Longest run of cycles with a beat in flight, out_ready_i high and nothing delivered. In such a run the
   // buffer is empty, so the pipeline advances, and a beat accepted just before it is shown in its last
-  // cycle. A given beat may wait one cycle more, because the first cycle of its run can still be a stall.
+  // cycle.
   localparam int unsigned Bound = StreamLatency - 1;
-  localparam int unsigned FirstBound = StreamLatency;
-  localparam int unsigned WaitWidth = $clog2(FirstBound + 2);
-  localparam int unsigned AgeWidth = $clog2(StreamLatency + 1);
+  localparam int unsigned WaitWidth = $clog2(Bound + 2);
 
   `CPR_CD_TYPEDEF_BEAT(beat_t, Samples)
 
@@ -68,41 +66,36 @@ module cpr_cd_order_fv #(
 
   logic accept;
   logic deliver;
+  logic take_first;
+  logic take_second;
+  logic first_sent_q;
+  logic second_sent_q;
   logic [1:0] marks;
   logic [1:0] shown_marks;
   logic [1:0] history_marks;
   logic lanes_ok;
 
-  // Reference of the stream: the valid slots by advancing cycles done, and the beats in the buffer
+  // Reference of the stream: the valid slots and their marks by advancing cycles done, the beats in the
+  // buffer, and the marks of the last beat delivered
   logic [StreamLatency-1:1] slot_q;
+  logic [StreamLatency-1:1][1:0] slot_marks_q;
   logic enter;
+  logic [1:0] entering_marks;
   logic [1:0] buffered_q;
+  logic [1:0] head_marks_q;
+  logic [1:0] tail_marks_q;
+  logic [1:0] last_marks_q;
+  logic delivered_q;
 
   logic in_flight;
-  logic delivered_q;
   logic busy;
   logic [WaitWidth-1:0] wait_q;
   logic ready_seen_q;
 
-  logic take_first;
-  logic take_second;
-  logic first_sent_q;
-  logic first_got_q;
-  logic after_got_q;
-  logic second_sent_q;
-  logic second_got_q;
-  logic [AgeWidth-1:0] first_age_q;
-  logic first_shown;
-  logic second_shown;
-  logic first_due;
-  logic first_busy;
-  logic [WaitWidth-1:0] first_wait_q;
-
   // Source
   // Two beats picked freely among the accepted ones carry marks in the real parts of their samples, the
   // first in bit 0 and a later one in bit 1, and the imaginary parts hold the sample index. Because the two
-  // beats are free, the checks on them cover the order of any pair, and the proof needs no counting
-  // invariant.
+  // beats are free, the checks on them cover the order and the timing of any pair.
   assign accept = in_valid_i && in_ready_o;
   assign take_first = accept && pick_first_i && !first_sent_q;
   assign take_second = accept && pick_second_i && first_sent_q && !second_sent_q;
@@ -226,61 +219,50 @@ module cpr_cd_order_fv #(
   end
 
   // Reference slots. A beat enters the buffer at the end of its latency-th advancing cycle, counting its
-  // acceptance as the first.
+  // acceptance as the first, and the buffer hands the beats on in the order they entered.
   assign enter = advance && slot_q[StreamLatency-1];
+  assign entering_marks = slot_marks_q[StreamLatency-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q <= '0;
-      buffered_q <= '0;
-    end else begin
-      if (advance) begin
-        slot_q <= {slot_q[StreamLatency-2:1], accept};
-      end
-      buffered_q <= buffered_q + 2'(enter) - 2'(deliver);
-    end
-  end
-
-  // Marked beats
-  assign first_shown  = out_valid_o && shown_marks[0];
-  assign second_shown = out_valid_o && shown_marks[1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_sent_q  <= 1'b0;
-      first_got_q   <= 1'b0;
-      after_got_q   <= 1'b0;
+      first_sent_q <= 1'b0;
       second_sent_q <= 1'b0;
-      second_got_q  <= 1'b0;
-      first_age_q   <= '0;
-      first_wait_q  <= '0;
+      slot_q <= '0;
+      slot_marks_q <= '0;
+      buffered_q <= '0;
+      head_marks_q <= '0;
+      tail_marks_q <= '0;
+      last_marks_q <= '0;
+      delivered_q <= 1'b0;
     end else begin
       first_sent_q  <= first_sent_q || take_first;
-      first_got_q   <= first_got_q || (first_shown && out_ready_i);
-      after_got_q   <= after_got_q || (first_got_q && deliver);
       second_sent_q <= second_sent_q || take_second;
-      second_got_q  <= second_got_q || (second_shown && out_ready_i);
-      if (take_first) begin
-        first_age_q <= AgeWidth'(1);
-      end else if (first_sent_q && advance && first_age_q != AgeWidth'(StreamLatency)) begin
-        first_age_q <= first_age_q + 1'b1;
+      if (advance) begin
+        slot_q <= {slot_q[StreamLatency-2:1], accept};
+        slot_marks_q <= {slot_marks_q[StreamLatency-2:1], marks};
       end
-      first_wait_q <= first_busy ? first_wait_q + 1'b1 : '0;
+      buffered_q <= buffered_q + 2'(enter) - 2'(deliver);
+      if (deliver && buffered_q == 2'd2) begin
+        head_marks_q <= tail_marks_q;
+      end else if (enter && (buffered_q == '0 || deliver)) begin
+        head_marks_q <= entering_marks;
+      end
+      if (enter && (buffered_q == 2'd2 || (buffered_q == 2'd1 && !deliver))) begin
+        tail_marks_q <= entering_marks;
+      end
+      if (deliver) begin
+        last_marks_q <= head_marks_q;
+        delivered_q  <= 1'b1;
+      end
     end
   end
-
-  // The first marked beat has passed every stage after its latency, so it then sits in the buffer
-  assign first_due  = first_sent_q && !first_got_q && first_age_q == AgeWidth'(StreamLatency);
-  assign first_busy = first_sent_q && !first_got_q && out_ready_i && !(first_shown && out_ready_i);
 
   // Progress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      delivered_q <= 1'b0;
       wait_q <= '0;
       ready_seen_q <= 1'b0;
     end else begin
-      delivered_q <= delivered_q || deliver;
       wait_q <= busy ? wait_q + 1'b1 : '0;
       ready_seen_q <= out_ready_i;
     end
@@ -312,26 +294,16 @@ module cpr_cd_order_fv #(
       p_buffer_within_two : assert (buffered_q <= 2'd2);
       p_valid_iff_buffered : assert (out_valid_o == (buffered_q != '0));
       p_count_at_entry : assert (saturated_valid == enter);
-      p_data_nothing_saturated : assert (!saturated_valid || saturated_count == '0);
-      p_data_lanes_in_place : assert (!out_valid_o || lanes_ok);
-      p_data_first_once :
-      assert (!first_shown || (first_sent_q && !first_got_q &&
-                               first_age_q == AgeWidth'(StreamLatency)));
-      p_data_first_due : assert (!first_due || out_valid_o);
-      p_data_first_delivery_bound : assert (first_wait_q <= WaitWidth'(FirstBound));
-      p_data_second_after_first :
-      assert (!second_shown || (second_sent_q && !second_got_q && first_got_q));
-      p_data_history_of_first :
-      assert (!(out_valid_o && history_marks[0]) || (first_got_q && !after_got_q));
-      p_data_history_after_first :
-      assert (!(out_valid_o && first_got_q && !after_got_q) || history_marks[0]);
       p_delivery_bound : assert (wait_q <= WaitWidth'(Bound));
       p_ready_after_ready : assert (!ready_seen_q || !live_q || in_ready_o);
+      p_data_lanes_in_place : assert (!out_valid_o || lanes_ok);
+      p_data_marks_in_order : assert (!out_valid_o || shown_marks == head_marks_q);
+      p_data_history_in_order : assert (!out_valid_o || !delivered_q || history_marks == last_marks_q);
+      p_data_nothing_saturated : assert (!saturated_valid || saturated_count == '0);
       c_bound_reached : cover (wait_q == WaitWidth'(Bound));
-      c_first_bound_reached : cover (first_wait_q == WaitWidth'(FirstBound));
       c_full_stall : cover (in_valid_i && !in_ready_o && deliver);
       c_stall_with_beat_arriving : cover (enter && stall_request && !deliver && buffered_q == 2'd1);
-      c_second_delivered : cover (second_shown && out_ready_i && delivered_q);
+      c_second_delivered : cover (deliver && shown_marks[1]);
       c_history_delivered : cover (deliver && history_marks[0]);
       c_every_stage_busy : cover (ingress_info.valid && &slot_q && buffered_q == 2'd2);
     end
@@ -353,30 +325,19 @@ module cpr_cd_order_fv #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o == (buffered_q != '0));
   a_count_at_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) saturated_valid == enter);
-  a_nothing_saturated :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) saturated_valid |-> saturated_count == '0);
-  a_lanes_in_place :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> lanes_ok);
-  a_first_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      first_shown |-> first_sent_q && !first_got_q && first_age_q == AgeWidth'(StreamLatency));
-  a_first_due :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) first_due |-> out_valid_o);
-  a_first_delivery_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) first_busy [* FirstBound] |=> !first_busy);
-  a_second_after_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      second_shown |-> second_sent_q && !second_got_q && first_got_q);
-  a_history_of_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && history_marks[0] |-> first_got_q && !after_got_q);
-  a_history_after_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && first_got_q && !after_got_q |-> history_marks[0]);
   a_delivery_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy [* Bound] |=> !busy);
   a_ready_after_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_ready_i && live_q |=> in_ready_o);
+  a_lanes_in_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> lanes_ok);
+  a_marks_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> shown_marks == head_marks_q);
+  a_history_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && delivered_q |-> history_marks == last_marks_q);
+  a_nothing_saturated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) saturated_valid |-> saturated_count == '0);
 `endif
 `endif
 

@@ -42,6 +42,18 @@ module tb_cpr_cd_fv;
   logic bank_out_valid;
   logic pready;
 
+  // Top order harness on the layout top, with register reads only
+  logic top_in_valid;
+  logic top_out_ready;
+  logic top_psel;
+  logic top_penable;
+  logic [ApbAddrWidth-1:0] top_paddr;
+  logic top_pick_first;
+  logic top_pick_second;
+  logic top_in_ready;
+  logic top_out_valid;
+  logic top_pready;
+
   int unsigned in_percent;
   int unsigned ready_percent;
   bit wait_for_valid;
@@ -55,6 +67,8 @@ module tb_cpr_cd_fv;
   int unsigned changed_loads = 0;
   int unsigned generates = 0;
   int unsigned refusals = 0;
+  int unsigned top_delivered = 0;
+  int unsigned top_watched = 0;
 
   cpr_cd_order_fv u_stream (
       .clk_i(clk),
@@ -84,6 +98,24 @@ module tb_cpr_cd_fv;
       .pready_o(pready)
   );
 
+  cpr_cd_top_order_fv u_top_order (
+      .clk_i(clk),
+      .rst_ni(stream_rst_n),
+      .in_valid_i(top_in_valid),
+      .out_ready_i(top_out_ready),
+      .psel_i(top_psel),
+      .penable_i(top_penable),
+      .paddr_i(top_paddr),
+      .pwrite_i(1'b0),
+      .pwdata_i('0),
+      .pstrb_i('0),
+      .pick_first_i(top_pick_first),
+      .pick_second_i(top_pick_second),
+      .in_ready_o(top_in_ready),
+      .out_valid_o(top_out_valid),
+      .pready_o(top_pready)
+  );
+
   // The clock starts after reset is asserted, so that every flop sees the edge of the resets
   initial begin
     clk = 1'b0;
@@ -99,7 +131,7 @@ module tb_cpr_cd_fv;
   always @(posedge clk) begin
     if (stream_rst_n) begin
       delivered <= delivered + 32'(out_valid && out_ready);
-      watched   <= watched + 32'(u_stream.second_shown && out_ready);
+      watched   <= watched + 32'(u_stream.deliver && u_stream.shown_marks[1]);
       stalls    <= stalls + 32'(u_stream.live_q && !in_ready);
     end
     if (bank_rst_n) begin
@@ -110,6 +142,10 @@ module tb_cpr_cd_fv;
       changed_loads <= changed_loads + 32'(u_bank.past_load_q && u_bank.active != u_bank.past_active_q);
       generates <= generates + 32'(u_bank.generate_taken);
       refusals <= refusals + 32'(u_bank.apply_asked && pready && u_bank.apb_resp.pslverr);
+    end
+    if (stream_rst_n) begin
+      top_delivered <= top_delivered + 32'(top_out_valid && top_out_ready);
+      top_watched <= top_watched + 32'(u_top_order.second_shown && top_out_ready);
     end
   end
 
@@ -166,7 +202,33 @@ module tb_cpr_cd_fv;
     end
   end
 
+  // Read-only APB4 master of the top order harness
+  logic top_apb_done = 1'b0;
+
+  always @(posedge clk) begin
+    top_apb_done <= top_psel && top_penable && top_pready;
+  end
+
+  always @(negedge clk) begin
+    if (top_apb_done) begin
+      top_psel <= 1'b0;
+      top_penable <= 1'b0;
+    end else if (top_psel && !top_penable) begin
+      top_penable <= 1'b1;
+    end else if (!top_psel && chance(20)) begin
+      top_psel  <= 1'b1;
+      top_paddr <= ApbAddrWidth'($urandom);
+    end
+  end
+
   initial begin
+    top_psel = 1'b0;
+    top_penable = 1'b0;
+    top_paddr = '0;
+    top_in_valid = 1'b0;
+    top_out_ready = 1'b0;
+    top_pick_first = 1'b0;
+    top_pick_second = 1'b0;
     stream_rst_n = 1'b1;
     bank_rst_n = 1'b1;
     in_valid = 1'b0;
@@ -209,6 +271,11 @@ module tb_cpr_cd_fv;
       pick_first = chance(2);
       pick_second = chance(5);
 
+      top_in_valid = chance(in_percent);
+      top_out_ready = chance(ready_percent) && (!wait_for_valid || top_out_valid);
+      top_pick_first = chance(2);
+      top_pick_second = chance(5);
+
       bank_in_valid = chance(in_percent);
       bank_out_ready = chance(ready_percent) && (!wait_for_valid || bank_out_valid);
 
@@ -220,9 +287,11 @@ module tb_cpr_cd_fv;
     $display("bank: delivered %0d, APPLY %0d (%0d in a stall), loads %0d (%0d changing a checked bin)",
              bank_delivered, applies, stalled_applies, loads, changed_loads);
     $display("bank: GENERATE %0d, APPLY refused %0d", generates, refusals);
+    $display("top: delivered %0d, watched beats delivered %0d", top_delivered, top_watched);
     if (delivered > Cycles / 10 && watched > Cycles / StreamResetEvery / 2 && stalls > Cycles / 100 &&
         bank_delivered > Cycles / 10 && applies > 500 && stalled_applies > 20 && loads > 500 &&
-        changed_loads > 50 && generates > 20 && refusals > 100) begin
+        changed_loads > 50 && generates > 20 && refusals > 100 && top_delivered > Cycles / 10 &&
+        top_watched > Cycles / StreamResetEvery / 2) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: too little traffic to check the properties");
