@@ -8,9 +8,15 @@ cover data
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 20
+# A depth of 24 covers 4 cycles of reset and release, the latency of 13, the 2 entries of the output buffer
+# and 5 of gaps, stalls and further resets. That fills the pipeline and the buffer with beats and bubbles in
+# any order and stalls with a marked beat in any stage, with a second marked beat behind it. Longer traffic
+# rests on the unbounded proof of cpr_cd_order. The banks keep their reset values, because the proof allows
+# register reads only.
+bmc: depth 24
 cover: mode cover
-cover: depth 30
+# The cover points are reached by step 20, and a point not reached within 24 steps fails the run
+cover: depth 24
 
 [engines]
 prove: abc pdr
