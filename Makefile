@@ -476,10 +476,14 @@ formal-eq-sim:
 	@$(JUDGE) formal $(FORMAL_DIR)/eq_sim/list.txt $(FORMAL_DIR)/eq_sim/run
 
 # The compensator's runs, the longest first
-FORMAL_CD_RUNS := cpr_cd_order.data cpr_cd_bank.prove cpr_cd_bank.cover cpr_cd_order.cover cpr_cd_order.prove
-formal_timeout_cpr_cd_order.data := 600
-formal_timeout_cpr_cd_bank.prove := 600
+FORMAL_CD_RUNS := cpr_cd_top_order.cover cpr_cd_top_order.bmc cpr_cd_bank.cover cpr_cd_bank.prove \
+  cpr_cd_top_order.prove cpr_cd_order.data cpr_cd_order.cover cpr_cd_order.prove
+formal_timeout_cpr_cd_top_order.cover := 600
+formal_timeout_cpr_cd_top_order.bmc := 600
 formal_timeout_cpr_cd_bank.cover := 600
+formal_timeout_cpr_cd_bank.prove := 600
+formal_timeout_cpr_cd_top_order.prove := 600
+formal_timeout_cpr_cd_order.data := 600
 formal_timeout_cpr_cd_order.cover := 600
 formal_timeout_cpr_cd_order.prove := 600
 FORMAL_CD_SIM_FILES := -F $(RTL_DIR)/cd/cpr_cd_layout.f -F formal/cd/fv.f formal/cd/tb_cpr_cd_fv.sv

@@ -8,7 +8,7 @@ cover
 prove: mode prove
 cover: mode cover
 # The last point is an APPLY after a GENERATE, which waits for the N + 4 BUSY cycles behind 4 cycles of
-# reset and two writes. A point not reached within 44 steps fails the run.
+# reset and two writes and is reached at step 41. A point not reached within 44 steps fails the run.
 cover: depth 44
 
 [engines]

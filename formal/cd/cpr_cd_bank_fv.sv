@@ -149,7 +149,7 @@ module cpr_cd_bank_fv
       end else if (advance) begin
         age_q <= age_q + 1'b1;
       end
-      stalled_q <= stalled_q || !advance;
+      stalled_q   <= stalled_q || !advance;
       beat_seen_q <= beat_seen_q || accept;
     end
   end
@@ -166,10 +166,10 @@ module cpr_cd_bank_fv
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       past_valid_q <= 1'b0;
-      past_load_q <= 1'b0;
+      past_load_q  <= 1'b0;
     end else begin
       past_valid_q <= 1'b1;
-      past_load_q <= load_due;
+      past_load_q  <= load_due;
     end
   end
 
@@ -219,7 +219,8 @@ module cpr_cd_bank_fv
     if (rst_ni) begin
       p_busy_exact : assert (busy == busy_expected);
       p_pending_exact : assert (pending == armed_q);
-      p_status_read : assert (!status_read || apb_resp.pslverr ||
+      p_status_read :
+      assert (!status_read || apb_resp.pslverr ||
                               (apb_resp.prdata[StatusBusy] == busy_expected &&
                                apb_resp.prdata[StatusPending] == armed_q));
       p_apply_refused :

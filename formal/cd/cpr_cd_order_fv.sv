@@ -4,10 +4,10 @@
 
 module cpr_cd_order_fv #(
     parameter int unsigned Samples = 3,
-    parameter int unsigned Points = 4,
+    parameter int unsigned Points  = 4,
     parameter int unsigned History = 1,
     // Stand-in stages, those of the layout build's two transforms and multiply
-    parameter int unsigned Stages = 2 * cpr_cd_pkg::fft_latency(32) + cpr_cd_pkg::LatencyMult
+    parameter int unsigned Stages  = 2 * cpr_cd_pkg::fft_latency(32) + cpr_cd_pkg::LatencyMult
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -298,7 +298,8 @@ module cpr_cd_order_fv #(
       p_ready_after_ready : assert (!ready_seen_q || !live_q || in_ready_o);
       p_data_lanes_in_place : assert (!out_valid_o || lanes_ok);
       p_data_marks_in_order : assert (!out_valid_o || shown_marks == head_marks_q);
-      p_data_history_in_order : assert (!out_valid_o || !delivered_q || history_marks == last_marks_q);
+      p_data_history_in_order :
+      assert (!out_valid_o || !delivered_q || history_marks == last_marks_q);
       p_data_nothing_saturated : assert (!saturated_valid || saturated_count == '0);
       c_bound_reached : cover (wait_q == WaitWidth'(Bound));
       c_full_stall : cover (in_valid_i && !in_ready_o && deliver);

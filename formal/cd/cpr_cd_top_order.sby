@@ -15,7 +15,7 @@ bmc: mode bmc
 # register reads only.
 bmc: depth 24
 cover: mode cover
-# The cover points are reached by step 20, and a point not reached within 24 steps fails the run
+# The cover points are reached by step 18, and a point not reached within 24 steps fails the run
 cover: depth 24
 
 [engines]

@@ -145,7 +145,7 @@ module tb_cpr_cd_fv;
     end
     if (stream_rst_n) begin
       top_delivered <= top_delivered + 32'(top_out_valid && top_out_ready);
-      top_watched <= top_watched + 32'(u_top_order.second_shown && top_out_ready);
+      top_watched   <= top_watched + 32'(u_top_order.second_shown && top_out_ready);
     end
   end
 
@@ -158,9 +158,9 @@ module tb_cpr_cd_fv;
 
   task automatic draw_access();
     int unsigned pick;
-    pick = $urandom % 100;
+    pick   = $urandom % 100;
     pwrite = 1'b1;
-    pstrb = chance(90) ? 4'hf : 4'($urandom);
+    pstrb  = chance(90) ? 4'hf : 4'($urandom);
     pwdata = $urandom;
     if (pick < 35) begin
       // APPLY mostly, sometimes GENERATE, CLEAR or two at once
@@ -177,12 +177,12 @@ module tb_cpr_cd_fv;
       pwdata[7:0] = chance(90) ? 8'($urandom % Points) : 8'($urandom);
       pwdata[16] = chance(15);
     end else if (pick < 85) begin
-      paddr = StatusOffset;
+      paddr  = StatusOffset;
       pwrite = 1'b0;
     end else if (pick < 90) begin
       paddr = chance(50) ? ChirpOffset : EdgeOffset;
     end else begin
-      paddr = ApbAddrWidth'($urandom);
+      paddr  = ApbAddrWidth'($urandom);
       pwrite = chance(50);
     end
     if (!pwrite) begin
@@ -252,7 +252,7 @@ module tb_cpr_cd_fv;
 
     repeat (3) @(negedge clk);
     stream_rst_n = 1'b1;
-    bank_rst_n = 1'b1;
+    bank_rst_n   = 1'b1;
 
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       if (cycle % PhaseCycles == 0) begin
@@ -284,8 +284,9 @@ module tb_cpr_cd_fv;
 
     $display("skeleton: delivered %0d, watched beats delivered %0d, stalled cycles %0d", delivered,
              watched, stalls);
-    $display("bank: delivered %0d, APPLY %0d (%0d in a stall), loads %0d (%0d changing a checked bin)",
-             bank_delivered, applies, stalled_applies, loads, changed_loads);
+    $display(
+        "bank: delivered %0d, APPLY %0d (%0d in a stall), loads %0d (%0d changing a checked bin)",
+        bank_delivered, applies, stalled_applies, loads, changed_loads);
     $display("bank: GENERATE %0d, APPLY refused %0d", generates, refusals);
     $display("top: delivered %0d, watched beats delivered %0d", top_delivered, top_watched);
     if (delivered > Cycles / 10 && watched > Cycles / StreamResetEvery / 2 && stalls > Cycles / 100 &&
