@@ -8,12 +8,14 @@ cover data
 [options]
 prove: mode prove
 bmc: mode bmc
-# A depth of 24 covers 4 cycles of reset and release, the latency of 13, the 2 entries of the output buffer
-# and 5 of gaps, stalls and further resets. That fills the pipeline and the buffer with beats and bubbles in
-# any order and stalls with a marked beat in any stage, with a second marked beat behind it. Longer traffic
-# rests on the unbounded proof of cpr_cd_order. The banks keep their reset values, because the proof allows
-# register reads only.
-bmc: depth 24
+# A depth of 21 covers 3 cycles of reset and release, the latency of 13, the 2 entries of the output buffer
+# and 3 cycles more. A marked beat can then pass every stage, be shown with the buffer full and be held by
+# a stall, with a second marked beat behind it, which the cover run reaches by step 18. Each step past 19
+# takes about twice as long as the one before, and a depth of 22 already took 8 minutes. Longer traffic,
+# gaps and stalls rest on the unbounded proof of cpr_cd_order, which has the same ingress, output unit,
+# stall register and latency. The banks keep their reset values, because the proof allows register reads
+# only.
+bmc: depth 21
 cover: mode cover
 # The cover points are reached by step 18, and a point not reached within 24 steps fails the run
 cover: depth 24
