@@ -31,8 +31,9 @@ module cpr_cd_bank_fv
   localparam int unsigned StatusBusy = 0;
   localparam int unsigned StatusPending = 1;
 
-  // Bins whose entries are checked: the first, the last and one with mixed index bits. Every bin has the
-  // same logic, and checking a few keeps the other banks' flip-flops out of the proof.
+  // Bins whose entries are followed from the APPLY to the load: the first, the last and one with mixed index
+  // bits. Every bin has the same logic, and following a few keeps the proof short (with all 32 it had not
+  // finished after 9 minutes). The whole shadow bank is checked to stay unchanged while PENDING.
   localparam int unsigned Checked = 3;
   typedef logic [Checked-1:0][IndexWidth-1:0] bins_t;
   localparam bins_t CheckedBins = {IndexWidth'(Points - 1), IndexWidth'(21), IndexWidth'(0)};
@@ -63,11 +64,14 @@ module cpr_cd_bank_fv
   entries_t old_q;
   entries_t new_q;
   entries_t past_active_q;
+  cplx_coef_t [Points-1:0] whole_shadow;
+  cplx_coef_t [Points-1:0] past_whole_shadow_q;
 
   logic armed_q;
   logic [AgeWidth-1:0] age_q;
   logic load_due;
   logic past_load_q;
+  logic past_armed_q;
   logic past_valid_q;
   logic [BusyWidth-1:0] busy_left_q;
   logic busy_expected;
@@ -110,6 +114,7 @@ module cpr_cd_bank_fv
     end
   end
 
+  assign whole_shadow = u_top.u_top.shadow;
   assign busy = u_top.u_top.busy;
   assign pending = u_top.u_top.pending;
   assign load = u_top.u_top.load;
@@ -161,15 +166,18 @@ module cpr_cd_bank_fv
       new_q <= shadow;
     end
     past_active_q <= active;
+    past_whole_shadow_q <= whole_shadow;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       past_valid_q <= 1'b0;
       past_load_q  <= 1'b0;
+      past_armed_q <= 1'b0;
     end else begin
       past_valid_q <= 1'b1;
       past_load_q  <= load_due;
+      past_armed_q <= armed_q;
     end
   end
 
@@ -230,6 +238,7 @@ module cpr_cd_bank_fv
       p_load_exact : assert (load == load_due);
       p_tag_enters_multiply : assert (tag_entering == load_due);
       p_shadow_held : assert (!armed_q || shadow == new_q);
+      p_whole_shadow_held : assert (!past_armed_q || whole_shadow == past_whole_shadow_q);
       p_old_bank_until_load : assert (!armed_q || active == old_q);
       p_bank_changes_at_load : assert (!past_valid_q || past_load_q || active == past_active_q);
       p_bank_loaded : assert (!past_valid_q || !past_load_q || active == new_q);
@@ -267,6 +276,9 @@ module cpr_cd_bank_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_entering == load_due);
   a_shadow_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) armed_q |-> shadow == new_q);
+  a_whole_shadow_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      past_armed_q |-> whole_shadow == past_whole_shadow_q);
   a_old_bank_until_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) armed_q |-> active == old_q);
   a_bank_changes_at_load :
