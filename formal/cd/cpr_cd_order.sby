@@ -9,7 +9,7 @@ cover
 prove: mode prove
 data: mode prove
 cover: mode cover
-# The cover points are reached by step 20, and a point not reached within 30 steps fails the run
+# The cover points are reached by step 16, and a point not reached within 30 steps fails the run
 cover: depth 30
 
 [engines]
@@ -18,7 +18,9 @@ data: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL -F rtl/cd/cpr_cd_layout.f -F formal/cd/fv.f --top cpr_cd_order_fv
+# Three samples a beat with one of history, and the ten stand-in stages of the layout build, which give its
+# latency of 13
+read_slang -DSYNTHESIS -DFORMAL -F rtl/cd/cpr_cd_layout.f -F formal/cd/fv.f --top cpr_cd_order_fv -G Samples=3 -G Points=4 -G History=1 -G Stages=10
 prep -top cpr_cd_order_fv
 # The stream rules are proved without the samples. The checks on the samples (data) then assume them,
 # which is sound because the first task proves them.
