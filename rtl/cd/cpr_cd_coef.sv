@@ -1,15 +1,15 @@
-// The shadow bank with its two writers, software through COEF_DATA and the chirp generator. A GENERATE copies
-// CHIRP and EDGE and runs the phase recursion over f = -N/2 to N/2 - 1, one bin a cycle, through the table,
-// the band window and the rounding into the bank, five stages in all. PENDING holds from an accepted APPLY
-// to the multiply unit's load, and an APPLY that meets a stopped pipeline waits in a flag until the next
-// advancing cycle, where the ingress takes the tag.
+// This unit holds the shadow bank, which software writes through COEF_DATA or the chirp generator fills. A
+// GENERATE copies CHIRP and EDGE and runs the phase recursion over f = -N/2 to N/2 - 1, one bin a cycle,
+// through the table, the band window and the rounding into the bank in five stages. PENDING holds from an
+// accepted APPLY to the bank load in the multiply unit, and an APPLY that meets a stopped pipeline waits in
+// a flag until the next advancing cycle, where the ingress takes the tag.
 module cpr_cd_coef #(
     parameter cpr_cd_pkg::cpr_cd_cfg_t CFG = cpr_cd_pkg::CPR_CD_CFG_DEFAULT
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
     input  logic                                            advance_i,
-    // The power window is the monitor's own
+    // Only the monitor reads the power window
     // verilator lint_off UNUSEDSIGNAL
     input  cpr_cd_pkg::settings_t                           settings_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -255,7 +255,7 @@ module cpr_cd_coef #(
 
   // Assertions
 `ifndef SYNTHESIS
-  // The disable terms read the reset as a plain signal, which Verilator takes for a synchronous use.
+  // The disable terms read the reset as a plain signal, which Verilator takes for a synchronous use
   // verilator lint_off SYNCASYNCNET
   typedef logic [$clog2(BusyCycles+2)-1:0] busy_age_t;
 

@@ -1,10 +1,10 @@
 // Fully parallel N-point transform, forward or inverse
 //
 // We run radix-4 decimation in frequency on all N points at once and finish with one radix-2 layer. Each
-// radix-4 step has its two butterfly layers in one registered stage and its twiddle layer in the next, and the
-// last twiddle layer shares its stage with the radix-2 layer. Every twiddle is a constant, so each product is a
-// multiply by a constant, and synthesis builds it from shifted adds. The outputs are wired to their bins in
-// natural order, and the radix-2 layer is built only for the kept bins.
+// radix-4 step registers its two butterfly layers in one stage and its twiddle layer in the next, and the
+// last twiddle layer shares its stage with the radix-2 layer. The twiddles are constants, and synthesis
+// builds each product from shifted adds. The outputs are wired to their bins in natural order, and the
+// radix-2 layer is built only for the kept bins.
 module cpr_cd_fft #(
     parameter int unsigned Points = 128,
     parameter int unsigned Kept = Points,
@@ -28,7 +28,7 @@ module cpr_cd_fft #(
   localparam int unsigned FirstKept = Points - Kept;
   localparam int signed Sigma = Inverse ? 1 : -1;
 
-  // Wide enough for every exact value, including a twiddle product ahead of its rounding
+  // Holds any exact value, including a twiddle product before its rounding
   localparam int unsigned ExactWidth = widest_layer() + TwiddleFrac + 4;
 
   typedef logic signed [ExactWidth-1:0] exact_t;
@@ -299,7 +299,7 @@ module cpr_cd_fft #(
 
   // Assertions
 `ifndef SYNTHESIS
-  // The disable terms read the reset as a plain signal, which Verilator takes for a synchronous use.
+  // The disable terms read the reset as a plain signal, which Verilator takes for a synchronous use
   // verilator lint_off SYNCASYNCNET
   function automatic logic fits(exact_cplx_t value, int unsigned width);
     exact_t re_top;

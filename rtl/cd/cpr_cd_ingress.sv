@@ -76,8 +76,8 @@ module cpr_cd_ingress #(
   assign info_o = info_q;
 
   // Sample history
-  // The history registers are not reset, so we mask them with started_q, which is exactly the flag that they
-  // hold a beat. This keeps 2P samples of reset flip-flops out of the data path.
+  // We mask the history with started_q, which is set once it holds a beat, instead of resetting it. This
+  // keeps 2P samples of reset flip-flops out of the data path.
   always_ff @(posedge clk_i) begin
     if (accept) begin
       history_x_q <= in_beat_i.x[Samples-1-:History];

@@ -1,8 +1,8 @@
-// The spectral multiply forms Z(k) = round_10(X(k) H(k)) for every bin of both polarizations with the active
-// bank, which sits in flip-flops and is read in full every cycle. Stage 1 only registers the spectra, and
+// The spectral multiply forms Z(k) = round_10(X(k) H(k)) for all bins of both polarizations with the active
+// bank, which sits in flip-flops and is read in full each cycle. Stage 1 only registers the spectra, and
 // stage 2 forms the products from that register. The bank loads from the shadow bank at the advancing edge
-// at which a tagged slot enters stage 1, so the slot ahead of it, which leaves stage 1 at that edge, still
-// sees the old bank, and the tagged slot and every later one see the new bank.
+// at which a tagged slot enters stage 1, and the tagged slot and all later ones see the new bank. The slot
+// ahead still sees the old bank because it leaves stage 1 at that same edge.
 module cpr_cd_mult #(
     parameter cpr_cd_pkg::cpr_cd_cfg_t CFG = cpr_cd_pkg::CPR_CD_CFG_DEFAULT
 ) (

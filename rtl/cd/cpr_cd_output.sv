@@ -1,7 +1,7 @@
 // The output unit rounds the kept inverse outputs by 3 bits, saturates them to 8 and counts the saturated
 // components of the slot, all in one registered stage. The beat then goes to the two-entry output buffer at
-// the next advancing edge, and the count goes to the registers at that same edge. The buffer's full_next
-// flag is the pipeline's stall request, so the beat that is already on its way always finds an entry.
+// the next advancing edge, and the count goes to the registers at that same edge. We take the full_next flag
+// of the buffer as the stall request, which keeps an entry free for the beat that is already on its way.
 module cpr_cd_output #(
     parameter cpr_cd_pkg::cpr_cd_cfg_t CFG = cpr_cd_pkg::CPR_CD_CFG_DEFAULT,
     parameter type beat_t = cpr_cd_beat_pkg::beat_t

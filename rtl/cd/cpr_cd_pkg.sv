@@ -51,8 +51,8 @@ package cpr_cd_pkg;
     return ($clog2(points) - 1) / 2;
   endfunction
 
-  // One cycle for each step's two butterfly layers and one for each twiddle layer, the last twiddle layer
-  // sharing its cycle with the radix-2 layer
+  // One cycle for the two butterfly layers of a step and one for its twiddle layer. The last twiddle layer
+  // shares its cycle with the radix-2 layer.
   function automatic int unsigned fft_latency(int unsigned points);
     return 2 * fft_steps(points);
   endfunction
@@ -67,7 +67,7 @@ package cpr_cd_pkg;
   endfunction
 
   // Arithmetic schedule
-  // Right shift with rounding after each twiddle layer, by step, and the signed word widths that hold every
+  // Right shift with rounding after each twiddle layer, by step, and the signed word widths that hold any
   // value of a layer for any 8-bit input and any bank within the coefficient range. Index 0 of the width
   // table is the transform input, then each step's butterfly output and twiddle output, then the radix-2
   // output.
@@ -128,8 +128,8 @@ package cpr_cd_pkg;
     return settings;
   endfunction
 
-  // Bank entry of bin k after reset, the pure delay of P/2 samples, exp(-j 2 pi f / 8) with f the signed bin
-  // index. It is what the generator writes with a zero chirp and no band edge.
+  // Reset bank entry of bin k, a pure delay of P/2 samples given by exp(-j 2 pi f / 8) with f the signed bin
+  // index. The generator writes the same value with a zero chirp and no band edge.
   function automatic cplx_coef_t delay_coef(int unsigned points, int unsigned bin);
     int unsigned eighth;
     cplx_coef_t  value;

@@ -1,8 +1,8 @@
-// The APB4 register file of the compensator. Every refusal rule is decided in the access cycle from the state
-// of that cycle, and an accepted access turns into a command pulse, a setting or a coefficient write for the
-// coefficient unit. Both banks are read through one multiplexer. The monitors keep SAT_COUNT and the input
-// power, which sums re^2 + im^2 of each accepted beat in three cycles: group sums, the beat's total and the
-// window accumulator.
+// This is the APB4 register file of the compensator. It decides each refusal in the access cycle from the
+// state of that cycle and turns an accepted access into a command pulse, a setting or a coefficient write
+// for the coefficient unit. Both banks are read through one multiplexer. The monitors keep SAT_COUNT and the
+// input power, which sums re^2 + im^2 of each accepted beat in three cycles (group sums, beat total and
+// window accumulator).
 module cpr_cd_regs #(
     parameter cpr_cd_pkg::cpr_cd_cfg_t CFG = cpr_cd_pkg::CPR_CD_CFG_DEFAULT,
     parameter type beat_t = cpr_cd_beat_pkg::beat_t,
@@ -40,7 +40,7 @@ module cpr_cd_regs #(
   localparam int unsigned IndexFieldWidth = 8;
   localparam int unsigned PartWidth = 16;  // RE and IM in COEF_DATA
 
-  // Input power: squares, sums of a group of samples, a beat's total
+  // Input power widths
   localparam int unsigned GroupSamples = 8;
   localparam int unsigned Groups = Samples / GroupSamples;
   localparam int unsigned SquareWidth = 2 * SampleWidth - 1;  // (-128)^2 = 2^14
@@ -366,7 +366,7 @@ module cpr_cd_regs #(
 
   assign settings_o = settings_q;
 
-  // Coefficient index, stepping after every COEF_DATA access taken, from N - 1 back to 0
+  // Coefficient index, stepping after each taken COEF_DATA access and wrapping from N - 1 to 0
   assign index_next = coef_index_q[IndexWidth-1:0] + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -391,8 +391,8 @@ module cpr_cd_regs #(
   assign generate_o = write && taken && word == WordCommand && command[CommandGenerate];
   assign clear = write && taken && word == WordCommand && command[CommandClear];
 
-  // Saturated components. A CLEAR in the cycle of a beat's count keeps that count. The CLEAR comes late from
-  // the address decode, so it selects after the adder instead of feeding it.
+  // Saturated components. A CLEAR in the cycle of a beat's count keeps that count. We select with CLEAR
+  // after the adder instead of feeding it in, because CLEAR comes late from the address decode.
   assign sat_sum = {1'b0, sat_count_q} + (CountWidth + 1)'(saturated_count_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,10 +1,10 @@
 // Alterf-CPR chromatic-dispersion compensator
 //
-// Each accepted beat of M X and M Y samples becomes one overlap-save block per polarization: the last P
-// samples of the previous beat and the M new ones. The block is transformed, multiplied bin by bin by the
-// active coefficient bank and transformed back, and the last M outputs leave a fixed number of advancing
-// cycles later. Software fills a shadow bank directly or through the chirp generator, and APPLY copies it
-// into the active bank at the pipeline slot that the command tags, beat or bubble.
+// Each accepted beat of M X and M Y samples becomes one overlap-save block per polarization, made of the
+// last P samples of the previous beat and the M new ones. The block is transformed, multiplied bin by bin
+// by the active coefficient bank and transformed back, and the last M outputs leave a fixed number of
+// advancing cycles later. Software fills a shadow bank directly or through the chirp generator, and APPLY
+// copies it into the active bank at the pipeline slot that the command tags, beat or bubble.
 module cpr_cd_top #(
     parameter cpr_cd_pkg::cpr_cd_cfg_t CFG = cpr_cd_pkg::CPR_CD_CFG_DEFAULT,
     parameter type beat_t = cpr_cd_beat_pkg::beat_t,
