@@ -1,5 +1,5 @@
-// Known control outputs of the compensator's layout build once reset is released, for gate-level runs.
-// It takes the ports as plain vectors, so that it binds to the RTL and to a netlist alike.
+// Gate-level check that the control outputs of the layout build are known after reset. The ports are
+// plain vectors so that the monitor binds to the RTL and to a netlist alike.
 module cpr_cd_gls_monitor #(
     parameter int unsigned BeatWidth    = $bits(cpr_cd_beat_pkg::beat_layout_t),
     parameter int unsigned ApbReqWidth  = $bits(cpr_cd_beat_pkg::apb_req_t),

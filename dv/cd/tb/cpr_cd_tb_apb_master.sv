@@ -43,7 +43,7 @@ module cpr_cd_tb_apb_master #(
     apb_req_o = '0;
   endfunction
 
-  // Called at a rising edge, so the request changes after the slave has sampled it
+  // Called at a rising edge, after the slave has sampled the request
   task automatic idle_after_edge();
     apb_req_o <= '0;
   endtask

@@ -135,8 +135,8 @@ module cpr_cd_tb_port_rules #(
       running && !in_ready_i && !(out_valid_i && out_ready_i) |=> !in_ready_i)
   else fail("in_ready_o rose after a stopped cycle without a delivery");
 
-  // The flip-flops may start at X, as they do in a gate-level run, so a control register without a
-  // reset shows here as an unknown output
+  // Unknown control outputs after reset point to a control register without a reset, because the
+  // flip-flops may start at X as they do in a gate-level run
   control_outputs_known :
   assert property (@(posedge clk_i) start_i && rst_ni === 1'b1 |-> !$isunknown(
       {in_ready_i, out_valid_i, apb_resp_i.pready}

@@ -395,8 +395,8 @@ module cpr_cd_tb_stream_source #(
 
   // Segment during traffic. The current beat is held back only while an access placed before it is
   // outstanding. An access then completes after the acceptance of the previous beat and no later than that
-  // of the beat it is placed before. Cycle 0 is the last cycle of the reset synchronizer, so a leading
-  // beat without idle cycles is offered there and a leading access can set up there.
+  // of the beat it is placed before. A leading beat without idle cycles is offered in cycle 0, the last
+  // cycle of the reset synchronizer, and a leading access can set up in it.
   task automatic play_traffic();
     longint      now;
     longint      due;

@@ -346,8 +346,8 @@ module bench_cpr_cd_mult #(
         continue;
       end
 
-      // Stall more often around a tag, so that it meets stalls on both sides, but seldom between two tags,
-      // so that loads also come at consecutive edges
+      // We stall often around a tag to put stalls on both sides of it, and seldom between two tags to get
+      // loads at consecutive edges as well
       stall_request = ($urandom_range(99) < stall_percent);
       if (next_slot < slots.size() && slots[next_slot].apply && stage_first >= 0 &&
           slots[stage_first].apply) begin

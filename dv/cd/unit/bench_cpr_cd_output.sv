@@ -309,7 +309,7 @@ module bench_cpr_cd_output #(
       end
     end
 
-    // Every phase of the buffer that can occur: a full buffer stops the pipeline, so it never sees a push
+    // Buffer phases seen, leaving out a push into a full buffer because that stops the pipeline
     missed = 0;
     for (int occupancy = 0; occupancy < 3; occupancy++) begin
       for (int push = 0; push < 2; push++) begin

@@ -50,7 +50,7 @@ module cpr_cd_tb_fft_harness #(
       .data_o(data_out)
   );
 
-  // Vector files, one hex word a line, which must have exactly the digits of the port
+  // Vector files, one hex word a line with as many digits as the port
   function automatic bit hex_line(string line, int unsigned digits);
     if (line.len() != int'(digits)) return 1'b0;
     for (int i = 0; i < line.len(); i++) begin
@@ -241,8 +241,8 @@ module cpr_cd_tb_fft_harness #(
     clear_pipe();
 
     // Reset at the first falling clock edge, away from time 0, where a simulator can miss a falling edge, and
-    // away from a rising edge, where the checks would race the asynchronous reset. The clock starts high, so
-    // no rising edge samples the state before reset.
+    // away from a rising edge, where the checks would race the asynchronous reset. The clock starts high to
+    // keep a rising edge from sampling the state before reset.
     info_in = '0;
     data_in = noise();
     @(negedge clk_i);

@@ -369,7 +369,7 @@ module tb_cpr_cd_coef_build #(
     start_generation(0);
     wait_idle();
 
-    // Every vector case, with the pipeline advancing always, sometimes or seldom, an APPLY or direct
+    // Each vector case, with the pipeline advancing always, sometimes or seldom, an APPLY or direct
     // writes between some of them and a GENERATE in the cycle after BUSY falls in others
     for (int unsigned index = 0; index < cases; index++) begin
       advance_percent = (index % 3 == 0) ? 100 : (index % 3 == 1) ? 60 : 15;
@@ -403,7 +403,7 @@ module tb_cpr_cd_coef_build #(
       end
     end
 
-    // Direct writes of every bin, then an APPLY
+    // Direct writes of all bins, then an APPLY
     advance_percent = 50;
     wait_idle();
     for (int unsigned k = 0; k < Points; k++) begin
@@ -421,7 +421,7 @@ module tb_cpr_cd_coef_build #(
     do_apply();
     wait_idle();
 
-    // Reset in every cycle of a generation, and while an APPLY waits or is pending
+    // Reset in each cycle of a generation, and while an APPLY waits or is pending
     advance_percent = 80;
     for (int unsigned offset = 0; offset <= BusyCycles + 1; offset++) begin
       wait_idle();

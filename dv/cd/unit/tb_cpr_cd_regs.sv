@@ -760,7 +760,7 @@ module tb_cpr_cd_regs_build #(
     expect_read(OffCoefData, coef_word(shadow[0]), "COEF_DATA reset index");
     expect_read(OffCoefIndex, 32'h1, "COEF_INDEX after one COEF_DATA read");
 
-    // Every register with every strobe pattern, and PPROT and the low address bits ignored
+    // Each register with each strobe pattern, and PPROT and the low address bits ignored
     for (int unsigned i = 0; i < MappedCount; i++) begin
       for (int unsigned s = 0; s < 16; s++) begin
         apb(Mapped[i] | (s % 4), 1'b1, $urandom(), 4'(s));
@@ -801,7 +801,7 @@ module tb_cpr_cd_regs_build #(
     expect_refused(OffSatCount, 1'b1, 32'h0, 4'hf, "SAT_COUNT write");
     expect_refused(OffPowerCount, 1'b1, 32'h0, 4'h0, "POWER_COUNT write without strobes");
 
-    // COMMAND: every combination, with and without PSTRB[0], against BUSY and PENDING
+    // COMMAND combinations, with and without PSTRB[0], against BUSY and PENDING
     for (int unsigned state = 0; state < 3; state++) begin
       for (int unsigned bits = 0; bits < 8; bits++) begin
         for (int unsigned s = 0; s < 2; s++) begin
@@ -813,7 +813,7 @@ module tb_cpr_cd_regs_build #(
     end
     quiet_sideband();
 
-    // COEF_DATA: a whole bank each way, the wrap, the index limit and every refusal
+    // COEF_DATA over a whole bank each way, the wrap, the index limit and each refusal
     for (int unsigned bank = 0; bank < 2; bank++) begin
       shadow = random_bank();
       active = random_bank();
@@ -866,7 +866,7 @@ module tb_cpr_cd_regs_build #(
     end
     quiet_sideband();
 
-    // SAT_COUNT: additions, CLEAR alone, CLEAR in the cycle of an addition, CLEAR refused with a command
+    // SAT_COUNT additions, CLEAR alone, CLEAR with an addition and CLEAR refused with a command
     repeat (5) begin
       saturated_valid = 1'b1;
       saturated_count = SatCountWidth'(4 * Samples);
