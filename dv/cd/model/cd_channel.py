@@ -18,7 +18,7 @@ LIGHT_SPEED = 299792458.0
 
 FULL_SCALE = 128.0
 
-# Symbols simulated before the first and after the last sample, so the record is cut from a running stream.
+# Symbols simulated beyond both ends of the record, which is then cut from a running stream.
 # The dispersion spreads a symbol over about 25 samples at 5,000 ps/nm and the pulse's tails reach further.
 GUARD = 512
 
@@ -167,10 +167,10 @@ def generate(params, beats, build, seed):
     """Samples of X and Y, integer I and Q in [-128, 127], for `beats` beats of the build.
 
     params holds modulation ("qpsk" or "16qam"), dispersion_ps_nm, rolloff, rms (of each I and Q component
-    against full scale 128) and the noise as one of q_db, ber or es_n0_db. Symbol k of either polarization has its centre at
-    sample 2 k. The pulse is root-raised-cosine, so that the receiver's matched filter of the same shape
-    makes the whole a raised cosine. White noise is added after the fibre, with variance Es / (Es/N0) per
-    sample, which is exactly that ratio at the matched filter's output.
+    against full scale 128) and the noise as one of q_db, ber or es_n0_db. Symbol k of either polarization
+    has its centre at sample 2 k. The pulse is root-raised-cosine, so that the receiver's matched filter of
+    the same shape makes the whole a raised cosine. White noise is added after the fibre, with variance
+    Es / (Es/N0) per sample, which gives that ratio at the matched filter's output.
     """
     missing = PARAMS_REQUIRED - set(params)
     unknown = set(params) - PARAMS_REQUIRED - PARAMS_NOISE
@@ -238,7 +238,7 @@ def generate(params, beats, build, seed):
 
 
 def write_inputs(path, x, y, meta):
-    """The inputs.npz of a case folder, the samples and every meta entry under its own name."""
+    """The inputs.npz of a case folder, with the samples and each meta entry under its name."""
     np.savez(path, x=x, y=y, **meta)
 
 

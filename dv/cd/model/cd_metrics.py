@@ -64,7 +64,7 @@ def ideal_output(samples, dl_ps_nm, build):
 
 
 def error_ratio_db(outputs, references):
-    """Reference power over the power of the output's error against it, over every given pair."""
+    """Reference power over the power of the output's error against it, over all given pairs."""
     signal = sum(float(np.sum(np.abs(r) ** 2)) for r in references)
     error = sum(float(np.sum(np.abs(np.asarray(o) - r) ** 2)) for o, r in zip(outputs, references))
     return db(signal / error) if error > 0 else math.inf

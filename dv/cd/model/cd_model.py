@@ -102,9 +102,9 @@ class Uncertain(Exception):
 
 
 class Event:
-    """When something happened: the earliest cycle on the model's timeline, the epoch of exact timing it
-    belongs to, and for an access during traffic the beat it is placed before (its latest cycle is that
-    beat's acceptance)."""
+    """Time of an event, given by the earliest cycle on the model's timeline, the epoch of exact timing that
+    it belongs to and, for an access during traffic, the beat that it is placed before (its latest cycle is
+    that beat's acceptance)."""
 
     def __init__(self, cycle, epoch, placed=None):
         self.cycle = cycle
@@ -115,13 +115,13 @@ class Event:
 class Compensator:
     """Beats and register accesses in stimulus order.
 
-    The model keeps a timeline on which every line takes its shortest time and the pipeline advances in every
-    cycle. Between beats under an always-ready sink this timeline is the real one, so every register outcome is
-    exact. Otherwise a B line may wait for in_ready_o, an access during traffic may complete anywhere in its
-    span, and the pipeline may stop, so the model gives an outcome only where it is certain: after enough
-    accepted beats (each is an advancing cycle) or enough cycles (the timeline's distances are lower bounds).
-    A read whose outcome is not certain gets a mask, and an access whose refusal is not certain raises
-    Uncertain."""
+    The model keeps a timeline on which each line takes its shortest time and the pipeline advances in each
+    cycle. Between beats under an always-ready sink this timeline is the real one, and all register outcomes
+    are exact. Otherwise a B line may wait for in_ready_o, an access during traffic may complete anywhere in
+    its span, and the pipeline may stop. The model then gives an outcome only where it is certain, after
+    enough accepted beats (each is an advancing cycle) or enough cycles (the timeline's distances are lower
+    bounds). A read whose outcome is not certain gets a mask, and an access whose refusal is not certain
+    raises Uncertain."""
 
     def __init__(self, build=None):
         self.build = build or BUILD
@@ -130,7 +130,7 @@ class Compensator:
         self.latency = latency(self.points)
         self.load_delay = load_delay(self.points)
         self.delay_bank = np.stack(ca.delay_bank(self.points))
-        self.banks = []  # every bank that filtered beats, by id
+        self.banks = []  # banks that filtered beats, by id
         self.blocks = []  # per accepted beat: (x block, y block) as complex int
         self.beat_bank = []  # bank id per accepted beat
         self.results = []  # per computed beat: (x, y, saturated)
@@ -230,7 +230,7 @@ class Compensator:
         self.after_reset = True
 
     def reset_line(self, cycles):
-        """An X line: the reset starts in the cycle after the last line, and the beats not yet delivered are
+        """An X line. The reset starts in the cycle after the last line, and the beats not yet delivered are
         lost. Returns the global indices of the segment's beats that were delivered before it, when the timing
         is exact, and None otherwise."""
         start = self.cycle + 1

@@ -578,7 +578,7 @@ class Runner:
     # Impulse response
 
     def model_checks(self):
-        """Checks of the model's own output that a case states: the impulse response kept to its P + 1 taps,
+        """Checks of the model output that a case states: the impulse response kept to its P + 1 taps,
         and the reset bank as a delay of P/2 samples. Each gives a result line and whether it passed."""
         model = self.builder.model
         m, p = model.samples, model.history

@@ -22,7 +22,7 @@ def rounding_bounds(points, inverse):
     """Worst-case and rms error of the transform's roundings, in output units.
 
     Each twiddle layer rounds by at most half an LSB per part, and that error passes through the rest of the
-    transform, which sums up to L_rest of them and scales them by the later twiddle shifts. The twiddles' own
+    transform, which sums up to L_rest of them and scales them by the later twiddle shifts. The twiddles'
     quantization (at most 0.35 LSB of 1024) adds an error proportional to the signal, so the bounds take the
     largest value of each layer from the data."""
     shifts = ca.SHIFTS[(points, inverse)]

@@ -1,4 +1,4 @@
-"""Accuracy targets of the compensator, met by the bit-true model on every target case."""
+"""Accuracy targets of the compensator, met by the bit-true model on each target case."""
 import functools
 import json
 import math
@@ -256,7 +256,7 @@ def test_check_passes_model_output(tmp_path, capsys):
 
 @pytest.mark.parametrize("fault", ["missing", "short", "bad_hex", "reset", "no_inputs", "delayed", "no_limit"])
 def test_check_fails(tmp_path, capsys, fault):
-    """Every case the check cannot measure or that misses fails."""
+    """A case that the check cannot measure, or that misses a target, fails."""
     definition = small_definition()
     x, y, meta = write_folder(tmp_path, definition)
     received = tmp_path / "received.txt"

@@ -115,7 +115,7 @@ def main():
         stimulus_lines = []
         expected_lines = []
         for index in range(count):
-            # The first vectors go through every kind once
+            # The first vectors go through each kind once
             kind = kinds[index] if index < len(kinds) else rng.choice(kinds)
             if inverse:
                 block = inverse_block(rng, kind, points, in_width)
