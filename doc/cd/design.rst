@@ -1,7 +1,7 @@
 Dispersion compensator design
 =============================
 
-The compensator is an overlap-save filter in the frequency domain. Every accepted beat becomes one block of
+The compensator is an overlap-save filter in the frequency domain. Each accepted beat becomes one block of
 N samples per polarization, the last P samples of the previous beat followed by the M new ones. Both blocks
 are transformed by fully parallel N-point FFTs, multiplied bin by bin by the active coefficient bank and
 transformed back, and the last M outputs of each block leave as the output beat. The first P outputs are
@@ -19,9 +19,9 @@ P = 32 and M = 96, and the layout build N = 32, P = 8 and M = 24.
                                                  ^
    APB4 --> regs and monitors --> coef: shadow bank, chirp generator, APPLY and GENERATE
 
-All units sit in one pipeline that advances as a whole. The top registers the output buffer's request to
-stop once per unit, so the pipeline and ``in_ready_o`` stop together one cycle after the buffer fills, and the
-buffer's second entry takes the beat that was already on its way. Each unit carries the slot's sideband
+All units sit in one pipeline that advances as a whole. The top registers the stop request of the output
+buffer once per unit. The pipeline and ``in_ready_o`` then stop together one cycle after the buffer fills, and
+the second buffer entry takes the beat that was already on its way. Each unit carries the slot's sideband
 (``info_t``: valid and the APPLY tag) in reset flip-flops next to its data registers, which are not reset.
 
 Pipeline
@@ -47,7 +47,7 @@ The layout build's transforms have two radix-4 steps and take 4 cycles each, 13 
 Arithmetic
 ----------
 
-This section defines the output bit for bit. Every add and subtract is exact. The only rounding is
+This section defines the output bit for bit. All adds and subtracts are exact. The only rounding is
 
     round_s(v) = floor((v + 2^(s-1)) / 2^s),
 
@@ -77,10 +77,10 @@ v(0) + v(1) and v(0) - v(1).
 
 With exact arithmetic the result is X(k) = sum over n of v(n) exp(σ j 2π n k / N). The output of sub-sequence
 u_q of the first step holds the bins k with k mod 4 = q, the second step splits on the next base-4 digit of k,
-and the radix-2 layer gives the top bit. Bin k = q1 + 4 q2 + 16 q3 + 64 c (full build) is therefore the
-output of branch q1 of the first step, q2 of the second, q3 of the third and c of the radix-2 layer, and the
-layout build has k = q1 + 4 q2 + 16 c. The RTL wires the outputs to their bins, so every array on a port is in
-natural order.
+and the radix-2 layer gives the top bit. Bin k = q1 + 4 q2 + 16 q3 + 64 c (full build) is therefore the output
+of branch q1 of the first step, q2 of the second, q3 of the third and c of the radix-2 layer, and the layout
+build has k = q1 + 4 q2 + 16 c. The RTL wires the outputs to their bins, so that all arrays on the ports are
+in natural order.
 
 Schedule and widths
 ~~~~~~~~~~~~~~~~~~~
@@ -102,13 +102,13 @@ The spectral multiply is Z(k) = round_10(X(k) x H(k)), the exact complex product
 12-bit coefficient. Output sample j of the beat is inverse output P + j, rounded and saturated. For the
 layout build the total scale is 1/4 x 1 x 1/8 = 1/32.
 
-Every value fits the signed word widths below for any 8-bit input and any bank within the coefficient range,
-which the RTL asserts at every layer. The forward widths are the exact maxima of the linear maps from the box
-of 8-bit inputs, plus the rounding error. The inverse widths come from the bound
-|value| <= g sqrt(S) N x 256 for a value that sums S products with twiddle gain g, because the Cauchy-Schwarz
-inequality and Parseval's theorem limit the sum of |X(k)| over any S bins to sqrt(S) N x 181 and every
-coefficient has a magnitude of at most sqrt(2). The bound is reached only by an adversarial input and bank,
-but it costs only a bit or two over typical values.
+Each value fits the signed word widths below for any 8-bit input and any bank within the coefficient range,
+and the RTL asserts this at each layer. The forward widths are the exact maxima of the linear maps from the
+box of 8-bit inputs, plus the rounding error. The inverse widths come from the bound
+|value| <= g sqrt(S) N x 256 for a value that sums S products with twiddle gain g, because the Cauchy-Schwarz inequality and Parseval's
+theorem limit the sum of |X(k)| over any S bins to sqrt(S) N x 181 and no coefficient has a magnitude above
+sqrt(2). The bound is reached only by an adversarial input and bank, but it costs only a bit or two over
+typical values.
 
 =============== ====== ==================================== ==================================================
 Build           Input  Per step: butterflies, twiddles      Radix-2 output
@@ -146,7 +146,7 @@ values above N/2 taken as N/2. The coefficient of bin k = f mod N is
 
 where rnd9 divides by 2^9 and rounds half away from zero, so that the set is symmetric. With w = 256 this is
 C/2 rounded away from zero, so ±2047 gives ±1024 and ±1447 gives ±724, and with A = 0 and E = N/2 the
-generator writes exactly the reset bank ``cpr_cd_pkg::delay_coef``.
+generator writes the reset bank ``cpr_cd_pkg::delay_coef`` bit for bit.
 
 The generator writes one coefficient a cycle into the shadow bank, with two cycles of phase recursion and
 table ahead of the weight and one for the write, so a run takes N + 4 cycles. ``EDGE`` and ``CHIRP`` are
@@ -167,25 +167,25 @@ Transforms
 ~~~~~~~~~~
 
 ``cpr_cd_fft`` is one generic fully parallel transform, parameterized by N, the number of kept outputs and the
-direction, with the schedule and widths of ``cpr_cd_pkg``. Every twiddle is a constant, so each product
-becomes a few shifted adds in synthesis. Radix 4 needs twiddles only after every second butterfly layer, and
-the full build has 204 non-trivial twiddle products per transform, 52 of them multiples of exp(jπ/4) that
-cost one constant (1/sqrt(2)) for both parts. Radix 2 would need twiddles after every layer, and a stage
-would then hold only one butterfly layer. The layout build has 28 non-trivial twiddles per transform, 12 of
-them multiples of exp(jπ/4).
+direction, with the schedule and widths of ``cpr_cd_pkg``. The twiddles are constants, and synthesis turns
+each product into a few shifted adds. Radix 4 needs twiddles only after every second butterfly layer, and the
+full build has 204 non-trivial twiddle products per transform, 52 of them multiples of exp(jπ/4) that cost one
+constant (1/sqrt(2)) for both parts. Radix 2 would need twiddles after each layer, and a stage would then hold
+only one butterfly layer. The layout build has 28 non-trivial twiddles per transform, 12 of them multiples of
+exp(jπ/4).
 
-The inverse transform of the full build keeps bins 32 to 127. Its radix-2 layer and output registers are
-built only for those bins, which saves 32 of the 128 radix-2 adds (8 of 32 in the layout build). Every output
-of the twiddle layer before it still feeds a kept bin, so that layer is built in full.
+The inverse transform of the full build keeps bins 32 to 127. Its radix-2 layer and output registers are built
+only for those bins, which saves 32 of the 128 radix-2 adds (8 of 32 in the layout build). The twiddle layer
+before it is built in full, because each of its outputs still feeds a kept bin.
 
 Spectral multiply
 ~~~~~~~~~~~~~~~~~
 
-``cpr_cd_mult`` holds the active bank in flip-flops, read in full every cycle. Its first stage registers the
+``cpr_cd_mult`` holds the active bank in flip-flops, read in full each cycle. Its first stage registers the
 spectra and its second forms the N complex products per polarization and rounds them. The active bank is
 loaded from the shadow bank at the advancing edge at which the tagged slot enters the first stage. The slot
-ahead of it leaves the first stage at the same edge, with its products formed from the old bank, and the tagged
-slot's products are formed one cycle later from the new one. This is why the products sit in the second
+ahead of it leaves the first stage at the same edge, with its products formed from the old bank, and the
+tagged slot's products are formed one cycle later from the new one. This is why the products sit in the second
 stage and the first one only registers. The unit reports the load to the coefficient unit, which clears
 PENDING.
 
@@ -200,15 +200,15 @@ beat enters the buffer.
 Coefficients
 ~~~~~~~~~~~~
 
-``cpr_cd_coef`` holds the shadow bank, takes ``COEF_DATA`` writes from the registers and runs the generator. It
-keeps BUSY and PENDING, and an APPLY that completes in a stopped cycle waits in a flag until the next
-advancing cycle, where the ingress takes the tag. The registers refuse every request that BUSY or PENDING
-rules out, so the shadow bank cannot change between an APPLY and its load.
+``cpr_cd_coef`` holds the shadow bank, takes ``COEF_DATA`` writes from the registers and runs the generator.
+It keeps BUSY and PENDING, and an APPLY that completes in a stopped cycle waits in a flag until the next
+advancing cycle, where the ingress takes the tag. Because the registers refuse each request that BUSY or
+PENDING rules out, the shadow bank cannot change between an APPLY and its load.
 
 Registers and monitors
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``cpr_cd_regs`` is the APB4 slave. It decodes the map, checks every refusal rule of the interface in the
+``cpr_cd_regs`` is the APB4 slave. It decodes the map, checks each refusal rule of the interface in the
 access cycle, reads both banks through one multiplexer and keeps ``SAT_COUNT``. The input power monitor sums
 re^2 + im^2 of the accepted samples straight from the input port in three clock cycles (group sums, the beat's
 total, the window accumulator) that run whether or not the pipeline advances, so its timing depends only on

@@ -1,15 +1,14 @@
 Dispersion compensator design review
 ====================================
 
-The plan of the compensator was reviewed before any design work by a reviewer who had no part in it and who
-had only the requirements and the plan. Its findings C1, C3 and C4 concern the compensator and were fixed in
-the plan. C2 concerns the equalizer's row centring and is kept in the equalizer's own review table. The
-detailed design (the interface and design documents, the configuration package and the top's ports) then had
-a separate review before its RTL, again by a reviewer who had only the requirements and those documents. The
-reviewer ran a bit-true NumPy model written from the design document for the arithmetic and the generator,
-and reasoned through the control rules, the stage timing and the area on paper. For every failing case the
-design was changed unless the table gives the reason for none, and the last column names the test or run
-that covers it.
+The plan of the compensator was reviewed independently before any design work, against the requirements and
+the plan alone. Findings C1, C3 and C4 concern the compensator and were fixed in the plan. C2 concerns the row
+centring of the equalizer and is kept in the equalizer review table. The detailed design (the interface and
+design documents, the configuration package and the ports of the top) was then reviewed separately before its
+RTL, again against the requirements and those documents alone. The arithmetic and the generator were checked
+with a bit-true NumPy model written from the design document, and the control rules, the stage timing and the
+area on paper. For each failing case the design was changed unless the table gives the reason for none, and
+the last column names the test or run that covers it.
 
 Plan review
 -----------
@@ -31,13 +30,13 @@ Plan review
      - high
      - A band window with an edge register and a short taper limits the chirp to the signal band. The range
        is ±5,000 ps/nm, and the penalty is measured against an ideal float64 compensation of the same 8-bit
-       input over a long FFT. The detailed review showed that the window leaves part of the response beyond
+       input over a long FFT. The detailed review found that the window leaves part of the response beyond
        P (D1 below).
      - ``impulse_first_lane_*`` and ``impulse_last_lane_*`` at both range edges, bit-exact against the model,
        with the output outside the P + 1 taps checked. The eight penalty cases at ±5,000 ps/nm and roll-off
        0.1 and 0.2 against the ideal compensation.
    * - C2
-     - Equalizer row centring (recorded in the equalizer's review table).
+     - Equalizer row centring (recorded in the equalizer review table).
      - high
      - In the equalizer's plan.
      - The equalizer's centring cases.
@@ -62,16 +61,23 @@ Plan review
 Detailed design review
 ----------------------
 
-The reviewer confirmed these and reported no fault in them: the radix-4 recursion with its signs, twiddles and
-bin mapping computes the DFT in both directions with a total scale of 1/N, and the twiddle counts are right;
-every stated word width holds the exact maxima of the forward transform over the 8-bit inputs and the bounds
-of the inverse transform over every bank within range; the generator's recursion and start values are exact
-modulo 2^32, a zero chirp with an edge of N/2 writes exactly the reset bank, and the taper weights are right;
-the overlap-save indexing and the P/2 delay; both accuracy targets, with 33.9 dB and 39.8 dB of output error
-ratio at 1/8 and 1/4 of full scale and penalties of 0.004 to 0.024 dB; the APPLY tag, the load at the eighth
-advancing cycle and one bank a beat; that the shadow bank cannot change between an APPLY and its load and that
-PENDING and BUSY always end; the registered stall against buffer overflow; the latency and the monitors'
-cycle offsets. The stage timing and the area were estimated only. The spectral multiply is the tightest stage
+The review confirmed the following and found no fault in them:
+
+* The radix-4 recursion with its signs, twiddles and bin mapping computes the DFT in both directions with a
+  total scale of 1/N, and the twiddle counts are right.
+* The stated word widths hold the exact maxima of the forward transform over the 8-bit inputs and the bounds
+  of the inverse transform over all banks within range.
+* The recursion and start values of the generator are exact modulo 2^32, a zero chirp with an edge of N/2
+  writes the reset bank bit for bit, and the taper weights are right.
+* The overlap-save indexing and the P/2 delay are right.
+* Both accuracy targets are met, with 33.9 dB and 39.8 dB of output error ratio at 1/8 and 1/4 of full scale
+  and penalties of 0.004 to 0.024 dB.
+* The APPLY tag, the load at the eighth advancing cycle and one bank a beat are right.
+* The shadow bank cannot change between an APPLY and its load, and PENDING and BUSY always end.
+* The registered stall prevents buffer overflow.
+* The latency and the cycle offsets of the monitors are right.
+
+The stage timing and the area were estimated only. The spectral multiply is the tightest stage
 and fits only if synthesis merges the products and the rounding into one adder tree, which ``make cd-synth``
 checks.
 
@@ -99,8 +105,8 @@ checks.
        the P + 1 taps. The latter fails at the range edges and is listed as a known issue with its figure.
        The penalty cases measure the effect on data.
    * - D2
-     - The fibre's factor exp(-jπ D L λ^2 f^2 / c) has a group delay that rises with f in the block's own
-       frequency convention (forward DFT with exp(-j2πnk/N), bin f delayed by P/2 - 2aN f). In standard
+     - The fibre's factor exp(-jπ D L λ^2 f^2 / c) has a group delay that rises with f in the frequency
+       convention of the block (forward DFT with exp(-j2πnk/N), bin f delayed by P/2 - 2aN f). In standard
        fibre higher frequencies arrive earlier, so with the usual front end (I + jQ proportional to the
        signal field times the conjugate of the local oscillator) a positive chirp for positive D·L doubles the
        dispersion. The tests built the channel from the same formula, so no test could see it.
@@ -128,4 +134,5 @@ checks.
        is in "Requests that meet".
      - The refused-access case and the register unit testbench.
 
-The case names are those of ``doc/cd/test_plan.rst``, and a name that changes there is changed here.
+The case names are those of "Dispersion compensator test plan", section "Top-level cases", and a name that
+changes there is changed here.

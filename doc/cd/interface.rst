@@ -23,7 +23,7 @@ Parameter        Default                            Meaning
 ``apb_resp_t``   ``cpr_cd_beat_pkg::apb_resp_t``    APB4 response
 ================ ================================== ============================================================
 
-The layout configuration has M = 24, N = 32 and P = 8. Every build has P = N/4 and M = N - P, and N is 128
+The layout configuration has M = 24, N = 32 and P = 8. Both builds have P = N/4 and M = N - P, and N is 128
 or 32.
 
 ================ ========= ============== ==================================================================
@@ -49,8 +49,7 @@ significant position. ``cplx8_t`` is ``{re, im}`` with two signed 8-bit fields. 
 3,072 bits wide. Input and output beats have the same type.
 
 Samples are numbered in the order they were accepted, so sample j of the m-th accepted beat (m = 0, 1, ...
-from reset) is sample n = Mm + j of its polarization. Every sample before the first accepted beat counts as
-zero.
+from reset) is sample n = Mm + j of its polarization. Samples before the first accepted beat count as zero.
 
 Output relation
 ---------------
@@ -70,7 +69,7 @@ band-limited chirp rings beyond its group-delay span, and at the range edges (±
 impulse of 127 in the last sample of a beat then puts up to 4 LSB on earlier samples of the same beat. The
 accuracy targets below count this leak.
 
-The arithmetic is fixed point, and "Dispersion compensator design", section "Arithmetic", gives every
+The arithmetic is fixed point, and "Dispersion compensator design", section "Arithmetic", gives each
 rounding. Only the last step saturates, to 8 bits, and saturated components are counted in ``SAT_COUNT``.
 No internal value wraps for any input and any bank whose components lie within the coefficient range.
 
@@ -86,15 +85,15 @@ where ``out_valid_o`` and ``out_ready_i`` are both high. ``in_valid_i`` may fall
 ``out_valid_o`` stays high and ``out_beat_o`` stable until the beat is delivered. The downstream block may
 hold ``out_ready_i`` low until it sees ``out_valid_o``.
 
-The compensator is one pipeline that advances as a whole. In an *advancing cycle* every stage moves one slot
-on, and a cycle without an accepted beat sends a bubble. ``in_ready_o`` is high exactly in the advancing
-cycles. A beat accepted in an advancing cycle t is presented on ``out_valid_o`` in cycle t + 17 of the full
-build and t + 13 of the layout build, counting only advancing cycles, unless an older beat is still waiting
-in the output buffer (``cpr_cd_pkg::latency``, within the specification's limit of 24).
+The compensator is one pipeline that advances as a whole. In an *advancing cycle* all stages move one slot on,
+and a cycle without an accepted beat sends a bubble. ``in_ready_o`` is high in the advancing cycles and only
+in them. A beat accepted in an advancing cycle t is presented on ``out_valid_o`` in cycle t + 17 of the full
+build and t + 13 of the layout build, counting only advancing cycles, unless an older beat is still waiting in
+the output buffer (``cpr_cd_pkg::latency``, within the specification's limit of 24).
 
 The output stage is a two-entry buffer. The pipeline stops in a cycle if, and only if, the buffer held two
 beats at the end of the previous cycle. A low ``out_ready_i`` with an empty or half-full buffer costs nothing.
-Gaps and stalls lose, duplicate or reorder nothing, and because the history and every monitor advance only on
+Gaps and stalls lose, duplicate or reorder nothing, and because the history and the monitors advance only on
 accepted beats, the output depends only on the accepted samples and on the bank that filters each beat.
 
 Coefficients
@@ -104,12 +103,12 @@ Banks
 ~~~~~
 
 The *active bank* holds N complex coefficients H(0) to H(N - 1), one per DFT bin, and filters the stream. The
-*shadow bank* has the same size and is never read by the data path. Software writes the shadow bank through
+*shadow bank* has the same size and is not read by the data path. Software writes the shadow bank through
 ``COEF_DATA`` or has the chirp generator fill it, and ``COMMAND.APPLY`` copies the whole shadow bank into the
 active bank. Both banks can be read.
 
 A coefficient is a pair of signed 12-bit parts with unity at 2^10. Each part must lie within [-1024, 1024],
-which is the *coefficient range*. A write outside it is refused, so every bank is always within range.
+which is the *coefficient range*. A write outside it is refused, which keeps both banks within range.
 
 Bin k holds frequency f_k = k for k < N/2 and f_k = k - N for k >= N/2, in units of the bin spacing
 fs/N, where fs is the sample rate.
@@ -124,7 +123,7 @@ The chirp generator writes
 into the shadow bank. The linear term delays the stream by P/2 samples, which centres the response in the
 P + 1 taps. The chirp a, in turns per squared bin, is ``CHIRP`` / 2^32 as a signed number.
 
-In the block's own terms H(k) delays bin f by P/2 - 2aN f samples. The front end is taken to map the
+In the terms of the block, H(k) delays bin f by P/2 - 2aN f samples. The front end is taken to map the
 optical frequency f0 + f to baseband frequency +f (I + jQ proportional to the signal field times the
 conjugate of the local oscillator), and a bin at frequency f holds f = f_k fs/N. A fibre of accumulated
 dispersion D·L (ps/nm) at wavelength λ then multiplies the spectrum by exp(jπ D L λ^2 f^2 / c). Its group
@@ -136,8 +135,8 @@ single-mode fibre. The compensator applies the inverse, so
 negative for the positive D·L of standard single-mode fibre. For example +5,000 ps/nm at 1550 nm,
 fs = 32 GS/s (16 GBd at two samples per symbol) and N = 128 give a = -1.2522e-3, so ``CHIRP`` = -5,378,022
 (0xFFAD_F01A), and -5,000 ps/nm gives ``CHIRP`` = 5,378,022. The layout build's N = 32 gives 16 times these.
-A front end with the opposite mapping needs the opposite sign. The bit-true phase is exact, so a only has to
-be rounded once, into ``CHIRP``.
+A front end with the opposite mapping needs the opposite sign. Because the bit-true phase is exact, a is
+rounded only once, into ``CHIRP``.
 
 The band window W keeps the chirp to the signal band. Across the whole sampled band the chirp's group delay
 spans far more than P samples (about 40 samples at 5,000 ps/nm in the full build), and the taps it would put
@@ -151,8 +150,8 @@ everywhere, and with ``CHIRP`` = 0 the generator then writes the reset bank, the
 
 The specified range is ±5,000 ps/nm at 16 GBd, two samples per symbol and a roll-off up to 0.2, with E set as
 above, in the full build. The layout build (N = 32, P = 8) has no specified range, because it exists for
-layout and gate-level checks, and its tests use chirps and edges from the same formulas. Lower symbol rates need fewer samples of spread, because the spread scales with the square of the
-symbol rate.
+layout and gate-level checks, and its tests use chirps and edges from the same formulas. Lower symbol rates
+need fewer samples of spread, because the spread scales with the square of the symbol rate.
 
 GENERATE
 ~~~~~~~~
@@ -168,17 +167,17 @@ GENERATE.
 APPLY
 ~~~~~
 
-A ``COMMAND.APPLY`` write that is not refused tags one pipeline slot: the slot that enters the pipeline in
-the first advancing cycle from the cycle in which the write completes, whether that slot holds a beat or a
+A ``COMMAND.APPLY`` write that is not refused tags the pipeline slot that enters the pipeline in the first
+advancing cycle from the cycle in which the write completes, whether that slot holds a beat or a
 bubble. A write completing in the cycle in which a beat is accepted therefore tags that beat, and the beat is
 filtered with the new bank. When the tagged slot reaches the spectral multiply, the active bank is loaded
-from the shadow bank, so every beat accepted before the tagged slot is filtered by the old bank and every
-later beat by the new one, each by exactly one bank.
+from the shadow bank. Each beat is therefore filtered by one bank only, the old bank for the beats accepted
+before the tagged slot and the new bank for all later beats.
 
 The load happens at the end of the eighth advancing cycle of the full build (the sixth of the layout build),
 counting the cycle that takes the tag as the first (``cpr_cd_pkg::load_delay``). Bubbles advance too, so the
 load does not wait for traffic, and only a full output buffer delays it. ``STATUS.PENDING`` reads 1 from the
-cycle after the APPLY write through the cycle of the load. With the pipeline advancing in every cycle, an
+cycle after the APPLY write through the cycle of the load. With the pipeline advancing in each cycle, an
 APPLY completing in cycle t loads at the end of cycle t + 7 and PENDING reads 0 again from cycle t + 8. While
 PENDING is high, a write of the shadow bank, a GENERATE and another APPLY are refused. Reads of either bank
 are allowed and show the banks as they stand, so a read of the active bank in the cycle of the load returns
@@ -187,7 +186,7 @@ the old coefficient.
 Registers
 ---------
 
-The register port is a 32-bit APB4 slave. It answers every access with ``PREADY`` high in its access phase,
+The register port is a 32-bit APB4 slave. It answers each access with ``PREADY`` high in its access phase,
 except in reset. ``PADDR`` is a byte address and its two low bits are ignored. ``PPROT`` is ignored. Writes
 honour ``PSTRB``, and a byte lane whose strobe is low keeps its old value, except for ``COEF_DATA`` (see
 below). Reserved bits read as zero and ignore writes. A refused access answers ``PSLVERR``, changes nothing
@@ -244,15 +243,16 @@ Register          Bits   Field       Reset      Description
 ``POWER_COUNT``   31:0   COUNT       0          complete windows
 ================= ====== =========== ========== ================================================================
 
-``EDGE`` and ``POWER_WINDOW`` read back as written, also where a value acts as a smaller one. ``COMMAND``
-bits are actions, so a write with all three bits low does nothing. A write whose ``PSTRB[0]`` is
+``EDGE`` and ``POWER_WINDOW`` read back as written, also where a value acts as a smaller one. Because
+``COMMAND`` bits are actions, a write with all three bits low does nothing. A write whose ``PSTRB[0]`` is
 low also does nothing and answers without ``PSLVERR``, whatever its data and whether or not BUSY or PENDING is
 high, because the command bits are not written. ``CLEAR`` can be combined with either command, and it is
 refused with it.
 
 A ``COEF_DATA`` read returns the entry at ``COEF_INDEX.INDEX`` of the selected bank. A write stores RE and IM
-in the shadow bank at that index. After every ``COEF_DATA`` access that is not refused, INDEX steps to the next
-bin, from N - 1 back to 0, so a bank is read or written with one ``COEF_INDEX`` write and N data accesses.
+in the shadow bank at that index. After each ``COEF_DATA`` access that is not refused, INDEX steps to the next
+bin and wraps from N - 1 to 0. A bank is therefore read or written with one ``COEF_INDEX`` write and N data
+accesses.
 
 Refused accesses
 ~~~~~~~~~~~~~~~~
@@ -275,7 +275,7 @@ Monitors
 
 ``SAT_COUNT`` counts output components (each I and each Q of X and Y) that saturated in rounding. A beat's
 count is added at the end of the advancing cycle in which it enters the output buffer, which is its
-(latency)-th advancing cycle counting the acceptance as the first. With the pipeline advancing in every
+(latency)-th advancing cycle counting the acceptance as the first. With the pipeline advancing in each
 cycle, a beat accepted in cycle t is counted at the end of cycle t + 16 of the full build.
 
 The input power is summed over windows of 2^LOG accepted beats, where LOG is ``POWER_WINDOW.LOG`` as it stands
@@ -319,7 +319,7 @@ and 0.2, and ``CHIRP`` and ``EDGE`` set as in "Chirp and band window".
 
 * The output's error against a float64 overlap-save of the same blocks, the same chirp and the same window
   (exact coefficients, no rounding) on the same 8-bit input is at least 30 dB below the output signal.
-* QPSK at Q = 9 dB and 16QAM at a pre-FEC BER of 2e-2, after an ideal matched filter and sampler: the
+* For QPSK at Q = 9 dB and 16QAM at a pre-FEC BER of 2e-2, after an ideal matched filter and sampler, the
   BER-derived Q of the output is within 0.2 dB of that of an ideal float64 compensation of the same 8-bit
   input (the exact inverse of the dispersion over a long FFT), so that the block, the truncation, the wrap
   and the window count against it.
@@ -327,14 +327,14 @@ and 0.2, and ``CHIRP`` and ``EDGE`` set as in "Chirp and band window".
 Reset
 -----
 
-``rst_ni`` resets every control register asynchronously, and its release is synchronized inside the
+``rst_ni`` resets all control registers asynchronously, and its release is synchronized inside the
 compensator with two flip-flops. While the compensator is in reset ``in_ready_o``, ``out_valid_o`` and
 ``PREADY`` are low, and no transfer is accepted. ``in_ready_o`` and ``PREADY`` go high after the third rising
 edge of ``clk_i`` that follows the rise of ``rst_ni``, and a beat or an APB access presented in that first
 cycle is accepted. An APB access under way while the compensator is in reset is held by the low ``PREADY``
 and completes in that first cycle.
 
-A reset loses the beats in flight and a running generation, returns every register, counter and both banks to
+A reset loses the beats in flight and a running generation, returns all registers, counters and both banks to
 their reset values (the pure delay) and clears the history, so the first beat after reset sees P zero samples
 before it. The data path registers are not reset, and they carry nothing that reaches the outputs after the
 first latency advancing cycles.

@@ -22,8 +22,8 @@ forms of the same overlap-save and of the exact chirp.
 ``dv/cd/model/cd_model.py`` plays beats and register accesses in stimulus order. The history, the bank of
 each beat (set by where the APPLY is placed among the beats) and the output follow from the order alone.
 BUSY, PENDING, the moment a beat's saturation count is added and the visibility of a power window depend on
-cycles, and the model keeps a timeline on which every line takes its shortest time and the pipeline advances
-in every cycle. Between beats under an always-ready sink this timeline is the real one, so those outcomes are
+cycles, and the model keeps a timeline on which each line takes its shortest time and the pipeline advances
+in each cycle. Between beats under an always-ready sink this timeline is the real one, so those outcomes are
 exact to the cycle. Otherwise a beat may wait for ``in_ready_o`` and the pipeline may stop, and the model
 gives an outcome only where it is certain:
 
@@ -42,29 +42,179 @@ Self-tests
 
 ``dv/cd/model/test_arith.py`` compares both transforms of both builds with NumPy's FFT on random full-scale
 blocks, within a bound worked out from the rounding of each twiddle layer and the 10-bit twiddles, and the
-rms error within twice its statistical value. It drives full-scale patterns aligned to every bin, impulses
+rms error within twice its statistical value. It drives full-scale patterns aligned to each bin, impulses
 and banks of parts ±1024 aligned to the spectrum through the whole data path, checks the reset bank as a delay
 of P/2 within one LSB, the generator against the reset bank, its phases against A f^2 + B f modulo 2^32 for
 every f and eight chirps, and its coefficients against the exact chirp and window within the table's
 quantization (π + 1.8 LSB).
 
 ``dv/cd/model/test_model.py`` checks the model's register rules on scripts worked by hand from the
-interface: reset values, strobes and reserved bits, every refusal, the index step and wrap, the PENDING span
+interface: reset values, strobes and reserved bits, each refusal, the index step and wrap, the PENDING span
 and the load cycle (both builds), PENDING read every two cycles at both parities, the BUSY span and the
 request in its last cycle, CHIRP and EDGE written while BUSY, the APPLY tag, SAT_COUNT with CLEAR one cycle
 before, in and after the adding cycle, the power windows and their cycle offset, a LOG above 10, the beats
 that a reset cuts off, and the certainty rules under backpressure and during traffic. Both test files run in
 about 1 second.
 
+Case folders
+------------
+
+A case folder holds ``stim.txt``, ``expect.txt``, ``case.cfg`` and ``model_checks.txt``. ``expect.txt`` has
+one delivered beat a line and ``X`` at each reset, and the testbench writes the beats it received to
+``received.txt`` in the same form. A beat is ``beat_t`` in hexadecimal, ``$bits(beat_t)/4`` digits with
+sample 0 of X in the least significant position. ``model_checks.txt`` holds the model's checks of the case
+(PASS, FAIL or SKIP and a line each), which the testbench does not read.
+
+Stimulus
+~~~~~~~~
+
+Numbers in ``stim.txt`` are hexadecimal except IDLE, CYCLES, ERR and BEAT, which are decimal. Lines starting
+with ``#`` are comments.
+
+======================================= ====================================================================
+Line                                    Meaning
+======================================= ====================================================================
+``B IDLE BEAT``                         a beat, offered IDLE cycles after the line starts
+``W ADDR DATA STRB ERR``                a write between beats, with its expected PSLVERR
+``R ADDR DATA MASK ERR``                a read between beats, with its expected data under MASK
+``W ADDR DATA STRB ERR BEAT AIM``       a write during traffic, placed before beat BEAT of the reset segment
+                                        (counted from 0) and aimed at ``accept``, ``stall`` or ``gap``
+``R ADDR DATA MASK ERR BEAT AIM``       a read during traffic, as above
+``C CYCLES``                            CYCLES idle cycles, with no beat offered and no access
+``X CYCLES``                            a reset held for CYCLES cycles
+``E IDLE``                              the end, IDLE cycles after the last line
+======================================= ====================================================================
+
+Each reset segment, the power-on reset included, starts in the first cycle in which ``in_ready_o`` is high,
+three edges after the release. A segment uses either between-beat or during-traffic lines, and a segment that
+mixes the two fails. Between beats, each line starts in the cycle after the previous line ended, so that an
+always-ready sink gives the cycle-exact register outcomes that the model writes. A B line offers its beat IDLE
+cycles after its start and ends in the cycle in which the beat is accepted, a W or R line presents its setup
+phase in its first cycle and completes in the next, and a C line takes CYCLES cycles. During traffic, an
+access is placed by the number of beats accepted before it and aimed at an accept, stall or gap cycle, and the
+source holds a beat back only while an access placed before it is outstanding. The testbench prints how many
+accesses of each aim completed in each kind of cycle.
+
+A leading W or R line presents its setup phase in the last reset cycle, which is the last cycle of the
+synchronizer, so that it completes in the first cycle after reset. A leading beat without idle cycles is
+offered from the release on, which checks that no beat is taken in reset, and is accepted in the first cycle
+after reset. A beat accepted before that cycle fails the case. A refused read expects zero data under a full
+mask.
+
+Case settings
+~~~~~~~~~~~~~
+
+``case.cfg`` holds ``key=value`` lines, and a plusarg of the same key overrides a line. An unknown key or
+value fails the case.
+
+================= ======= =========================================================================
+Key               Default Meaning
+================= ======= =========================================================================
+``sink``          always  ``always``, ``random`` (ready with probability ``ready_pct``), ``wait_valid``
+                          (ready only after valid, after 0 to 3 cycles) or ``gap_stall`` (low ready
+                          aimed at idle input cycles, which the case must reach at least once)
+``ready_pct``     100     percentage of ready cycles of the random sink
+``seed``          1       seed of the sink's pattern and of the data on idle input cycles
+``watchdog``      2000    cycles without progress before the case fails
+``check_latency`` 0       1 also checks the latency in the scoreboard, with the ``always`` sink only
+================= ======= =========================================================================
+
+Channel input
+~~~~~~~~~~~~~
+
+A definition with a ``channel`` key takes its input samples from ``cd_channel.generate(params, beats, build,
+seed)``, and its folder also holds ``inputs.npz`` (the samples with the channel's meta) and ``targets.json``
+(the whole definition), from which ``dv/cd/model/cd_targets.py FOLDER`` measures the targets on
+``received.txt``. Such a definition without a script sets CHIRP and EDGE from its ``setup``, generates and
+applies the bank and plays each beat of the channel.
+
+Testbench
+---------
+
+The top-level testbench ``tb_cpr_cd_top`` runs one case folder, given as ``+case_dir=FOLDER``, and prints
+``TEST PASSED`` or ``TEST FAILED`` with the reason of the first failure. It is built from ``dv/cd/tb/tb.f``
+after the RTL's file list. By default it instantiates ``cpr_cd_top``, and with ``+define+CPR_CD_TB_LAYOUT``
+it instantiates ``cpr_cd_top_layout`` and reads layout cases. It runs in the simulator and in Verilator from
+a random initial state (``+verilator+rand+reset+2``), which is how the coverage runs are made.
+
+============== ============================ ===================================================================
+Component      Module                       What it does and checks
+============== ============================ ===================================================================
+Stream source  ``cpr_cd_tb_stream_source``  Plays ``stim.txt``. It drives ``rst_ni``, the input stream and,
+                                            through the APB4 master, the register port. Each access must
+                                            complete with PREADY high, the expected PSLVERR and, for a read,
+                                            the expected data under its mask. A line that cannot be parsed
+                                            fails the case.
+APB4 master    ``cpr_cd_tb_apb_master``     Drives the setup and access phases one cycle at a time, as the
+                                            source steps it.
+Sink           ``cpr_cd_tb_sink``           Drives ``out_ready_i`` in the pattern that ``case.cfg`` names.
+Scoreboard     ``cpr_cd_tb_scoreboard``     Compares each delivered beat with ``expect.txt`` bit for bit,
+                                            prints the samples that differ and writes ``received.txt``. A
+                                            reset may cut off only beats that were accepted and still in
+                                            flight.
+Port rules     ``cpr_cd_tb_port_rules``     Concurrent assertions at the ports and a slot model of the
+                                            pipeline and the output buffer (see below).
+Cover points   ``cpr_cd_tb_cover``          Cover properties at the ports, listed with their reasons in
+                                            ``dv/cd/tb/cover_points.txt``.
+============== ============================ ===================================================================
+
+Port rules
+~~~~~~~~~~
+
+The slot model moves a valid bit through the latency of the build (``cpr_cd_pkg::latency``, 17 or 13
+advancing cycles) in the cycles that the model takes to advance, and counts the beats in the two-entry
+output buffer. In each cycle after reset it checks that ``in_ready_o`` is high if, and only if, the buffer
+held fewer than two beats at the end of the previous cycle, and that ``out_valid_o`` is high if, and only
+if, the buffer holds a beat. This checks the stop rule in both directions and the latency of each beat under
+any sink. The assertions check the following:
+
+* in reset ``in_ready_o``, ``out_valid_o`` and PREADY are low, and after the release they stay low for
+  three edges and ``in_ready_o`` and PREADY are high after them
+* a beat waiting for ``out_ready_i`` keeps ``out_valid_o`` high and ``out_beat_o`` stable, and a valid
+  beat has no unknown bit
+* a stopped pipeline whose sink took nothing stays stopped in the next cycle
+* ``in_ready_o``, ``out_valid_o`` and PREADY are known after reset
+* PREADY is high in every access phase outside reset, PSLVERR is high only in an access phase, and
+  PSLVERR and the read data are known at the end of an access
+
+In a two-state run from a random state, a flip-flop reset by the synchronizer's output sees no falling
+edge when that output starts low, and keeps its random value until the first clock edge. The first edge
+of the power-on reset is therefore not checked, and all later edges of all resets are.
+
+Watchdog
+~~~~~~~~
+
+The testbench counts the cycles in which something is outstanding (an offered beat, a register access, an
+accepted beat not yet delivered, or expected beats after the end of the stimulus) and nothing moves (no
+beat accepted or delivered, no access completed, no reset). When the count reaches ``watchdog`` the case
+fails, and for a mutant this counts as a kill. Idle cycles with nothing outstanding, such as a long ``C``
+line, are not counted.
+
+Cover points
+~~~~~~~~~~~~
+
+``make coverage`` requires each cover point of ``dv/cd/tb/cover_points.txt`` to be hit. The points cover
+input gaps of 0, 1, 2 and 3 or more cycles, a full output buffer, stalls with a beat waiting and inside an
+input gap, a sink that waits for valid, all-zero and full-scale input, full-scale output, APPLY and GENERATE
+accepted and refused, APPLY with an accepted beat, in a stopped cycle and with the input idle, PENDING and
+BUSY read high and then low, shadow writes, active reads, the wrap of ``COEF_INDEX`` from N - 1 to 0, each
+kind of refused access, a partial strobe write, an access and a beat in the first cycle after reset, a reset
+in mid-traffic and with a beat waiting, a change of ``POWER_COUNT``, a nonzero ``SAT_COUNT`` and CLEAR.
+
+The cover module tells the kinds of refused access apart from the address, the write data and the
+``COEF_INDEX`` writes it has seen, not from the design. A refusal that only BUSY or PENDING explains (a
+single APPLY or GENERATE, an otherwise valid shadow write, or a shadow read) is counted as such, and a
+saturated output part is counted as an output part at -128 or 127.
+
 Top-level cases
 ---------------
 
 Most cases run their accesses between beats. Cases with ``"accesses": "during_traffic"`` (for a whole case, or
-from a reset on) run them during traffic, placed before a beat and aimed at an acceptance, a stall or a gap, as
-in the equalizer's plan. In a script the last access before a beat aims at that beat, and the other aims are
+from a reset on) run them during traffic, placed before a beat and aimed at an acceptance, a stall or a gap.
+In a script the last access before a beat aims at that beat, and the other aims are
 drawn from a seed. Before a reset and at the end, the case writer drains the pipeline (idle cycles between
-beats, reads of ``ID`` during traffic), so every accepted beat is expected, except in ``reset_mid_traffic``,
-where the always-ready sink lets the model know exactly which beats the reset cuts off.
+beats, reads of ``ID`` during traffic), so that all accepted beats are expected. The exception is
+``reset_mid_traffic``, where the always-ready sink tells the model which beats the reset cuts off.
 
 The last column names the sink, which drives ``out_ready_i``.
 
@@ -91,7 +241,7 @@ generate_chirps                 GENERATE at ten chirps and edges (range edges, h
                                 range, zero, the extreme codes, edges 0, 36, 39, N/2 - 1,
                                 N/2, N/2 + 1 and 255), each shadow bank read back against the
                                 generator's, then APPLY and traffic.
-apply_before_first_beat         APPLY before the first beat: every beat uses the new bank.    always
+apply_before_first_beat         APPLY before the first beat, and all beats use the new bank.   always
 apply_mid_stream                APPLY between beats, PENDING in the next cycles, a second      always
                                 APPLY refused, GENERATE while the stream runs.
 apply_with_beat                 APPLY during traffic aimed at an accepted beat, a gap and a    always
@@ -104,7 +254,7 @@ apply_input_idle                APPLY with the input idle. STATUS read every two
                                 refused and in the next cycle accepted, the active bank read
                                 in the load cycle is old, and requests in the last BUSY cycle
                                 are refused and one cycle later accepted.
-refused_accesses                Every PSLVERR case of the interface (unmapped offsets,        always
+refused_accesses                Every PSLVERR case of the interface (unmapped offsets,         always
                                 read-only writes, APPLY with GENERATE, index N or more,
                                 writes to the active bank, partial strobes, parts outside
                                 [-1024, 1024], shadow read while BUSY), requests while BUSY
@@ -130,7 +280,7 @@ reset_mid_traffic               Resets with beats in flight, while BUSY and whil
                                 delay), an access in the first cycle after a reset, between
                                 beats and together with the first beat during traffic.
 reset_under_backpressure        Resets while beats wait in the output buffer.                  random 35
-power_windows                   LOG 0, 1, 2, 3, 10 and 15 (acting as 10), a POWER_WINDOW      always
+power_windows                   LOG 0, 1, 2, 3, 10 and 15 (acting as 10), a POWER_WINDOW       always
                                 write inside a window, the sums read in the second and third
                                 cycle after a window's last beat, the largest sum of the full
                                 build (3 x 2^30), BEAT_COUNT and STATUS.STARTED.
@@ -141,14 +291,14 @@ soak_mixed                      30,000 beats from seed "soak_mixed" mixing gaps,
                                 banks, refused accesses, CLEAR, POWER_WINDOW changes and six
                                 resets, with segments between beats and during traffic.
 target_*                        The accuracy targets on channel input (written by the target   always
-                                cases' own definitions, full build only).
+                                cases' definitions, full build only).
 =============================== ============================================================== ============
 
 Impulse response
 ~~~~~~~~~~~~~~~~
 
 In the impulse cases the case writer looks at the model's output around each impulse, from the beat before
-to two beats after, and checks every component outside the P + 1 taps that follow the impulse. Two bounds are
+to two beats after, and checks each component outside the P + 1 taps that follow the impulse. Two bounds are
 checked. The first is 1 LSB, the rounding that the interface allows for the reset bank, which is what a
 response kept inside P + 1 taps would show. The second is the 4 LSB that "Output relation" states for the
 leak of the band window at the range edges. The first fails in all eight impulses (3 LSB for an impulse in
@@ -156,177 +306,25 @@ the first lane, 4 LSB in the last, with a peak of 22 LSB in the response) and is
 ``dv/cd/known_issues.txt``. The second passes. The layout build's P = 8 has no stated range, so neither
 bound is checked there, and ``model_checks.txt`` says so.
 
-Stimulus file
-~~~~~~~~~~~~~
-
-The case writer gives the testbench ``stim.txt``, ``expect.txt`` (one delivered beat a line, and ``X`` at each
-reset) and ``case.cfg`` (the equalizer's keys ``sink``, ``ready_pct``, ``seed``, ``watchdog`` and
-``check_latency``). A beat is ``beat_t`` in hexadecimal, ``$bits(beat_t)/4`` digits with sample 0 of X in the
-least significant position. Numbers are hexadecimal except IDLE, CYCLES, ERR and BEAT, which are decimal.
-Lines starting with ``#`` are comments. The testbench writes the beats it received to ``received.txt`` in the
-same form.
-
-======================================= ====================================================================
-Line                                    Meaning
-======================================= ====================================================================
-``B IDLE BEAT``                         a beat, offered IDLE cycles after the line starts
-``W ADDR DATA STRB ERR``                a write between beats, with its expected PSLVERR
-``R ADDR DATA MASK ERR``                a read between beats, with its expected data under MASK
-``W ADDR DATA STRB ERR BEAT AIM``       a write during traffic, placed before beat BEAT of the reset segment
-                                        (counted from 0) and aimed at ``accept``, ``stall`` or ``gap``
-``R ADDR DATA MASK ERR BEAT AIM``       a read during traffic, as above
-``C CYCLES``                            CYCLES idle cycles, with no beat offered and no access
-``X CYCLES``                            a reset held for CYCLES cycles
-``E IDLE``                              the end, IDLE cycles after the last line
-======================================= ====================================================================
-
-Between beats, each line starts in the cycle after the previous line ended. A B line ends in the cycle in
-which its beat is accepted, a W or R line presents its setup phase in its first cycle and completes in the
-next, and a C line takes CYCLES cycles. After an X line the first line starts in the first cycle in which
-``in_ready_o`` is high, and a W or R line there presents its setup phase in the last reset cycle, so that it
-completes in that first cycle. A reset segment uses either between-beat or during-traffic lines. A refused
-read expects zero data under a full mask. ``model_checks.txt`` holds the model's own checks of a case (PASS,
-FAIL or SKIP and a line each), which the testbench does not read.
-
-A definition with a ``channel`` key takes its input samples from ``cd_channel.generate(params, beats, build,
-seed)``, and its folder also holds ``inputs.npz`` (the samples with the channel's meta) and ``targets.json``
-(the whole definition), from which ``dv/cd/model/cd_targets.py FOLDER`` measures the targets on
-``received.txt``. Such a definition without a script sets CHIRP and EDGE from its ``setup``, generates and
-applies the bank and plays every beat of the channel.
-
-Testbench
----------
-
-The top-level testbench ``tb_cpr_cd_top`` runs one case folder, given as ``+case_dir=FOLDER``, and prints
-``TEST PASSED`` or ``TEST FAILED`` with the reason of the first failure. It is built from ``dv/cd/tb/tb.f``
-after the RTL's file list. By default it instantiates ``cpr_cd_top``, and with ``+define+CPR_CD_TB_LAYOUT``
-it instantiates ``cpr_cd_top_layout`` and reads layout cases. It runs in the simulator and in Verilator from
-a random initial state (``+verilator+rand+reset+2``), which is how the coverage runs are made.
-
-============== ============================ ===================================================================
-Component      Module                       What it does and checks
-============== ============================ ===================================================================
-Stream source  ``cpr_cd_tb_stream_source``  Plays ``stim.txt``. It drives ``rst_ni``, the input stream and,
-                                            through the APB4 master, the register port. Every access must
-                                            complete with PREADY high, the expected PSLVERR and, for a read,
-                                            the expected data under its mask. A line that cannot be parsed
-                                            fails the case.
-APB4 master    ``cpr_cd_tb_apb_master``     Drives the setup and access phases one cycle at a time, as the
-                                            source steps it.
-Sink           ``cpr_cd_tb_sink``           Drives ``out_ready_i`` in the pattern that ``case.cfg`` names.
-Scoreboard     ``cpr_cd_tb_scoreboard``     Compares every delivered beat with ``expect.txt`` bit for bit,
-                                            prints the samples that differ and writes ``received.txt`` (one
-                                            beat a line and ``X`` at each reset). A reset may cut off only
-                                            beats that were accepted and still in flight.
-Port rules     ``cpr_cd_tb_port_rules``     Concurrent assertions at the ports and a slot model of the
-                                            pipeline and the output buffer (see below).
-Cover points   ``cpr_cd_tb_cover``          Cover properties at the ports, listed with their reasons in
-                                            ``dv/cd/tb/cover_points.txt``.
-============== ============================ ===================================================================
-
-Playing the stimulus
-~~~~~~~~~~~~~~~~~~~~
-
-Every reset segment, the power-on reset included, starts in the first cycle in which ``in_ready_o`` is high,
-three edges after the release. A segment with accesses between beats is played one line after the other,
-each line starting in the cycle after the previous one ended, so that an always-ready sink gives the
-cycle-exact register outcomes that the model writes. A ``B`` line offers its beat IDLE cycles after its
-start and ends when the beat is accepted, a ``W`` or ``R`` line takes a setup and an access cycle, and a
-``C`` line idles for its count. A segment with accesses during traffic follows the equalizer's rules: an
-access is placed by the number of beats accepted before it and aimed at an accept, stall or gap cycle, and
-the source holds a beat back only while an access placed before it is outstanding. The testbench prints
-how many accesses of each aim completed in each kind of cycle.
-
-A leading ``W`` or ``R`` line has its setup phase in the last cycle of the synchronizer, so that it
-completes in the first cycle after reset. A leading beat without idle cycles is offered from the release
-on, which checks that no beat is taken in reset, and is accepted in the first cycle after reset. A segment
-that mixes the two kinds of access fails, and so does a beat accepted before the first cycle after reset.
-
-Port rules
-~~~~~~~~~~
-
-The slot model moves a valid bit through the latency of the build (``cpr_cd_pkg::latency``, 17 or 13
-advancing cycles) in the cycles that the model takes to advance, and counts the beats in the two-entry
-output buffer. It checks in every cycle after reset that ``in_ready_o`` is high exactly when the buffer
-held fewer than two beats at the end of the previous cycle, and that ``out_valid_o`` is high exactly when
-the buffer holds a beat. This checks the stop rule in both directions and the latency of every beat under
-any sink. The assertions check the following:
-
-* in reset ``in_ready_o``, ``out_valid_o`` and PREADY are low, and after the release they stay low for
-  three edges and ``in_ready_o`` and PREADY are high after them
-* a beat waiting for ``out_ready_i`` keeps ``out_valid_o`` high and ``out_beat_o`` stable, and a valid
-  beat has no unknown bit
-* a stopped pipeline whose sink took nothing stays stopped in the next cycle
-* ``in_ready_o``, ``out_valid_o`` and PREADY are never unknown after reset
-* PREADY is high in every access phase outside reset, PSLVERR is high only in an access phase, and
-  PSLVERR and the read data are known at the end of an access
-
-In a two-state run from a random state, a flip-flop reset by the synchronizer's output sees no falling
-edge when that output starts low, and keeps its random value until the first clock edge. The first edge
-of the power-on reset is therefore not checked. Every later edge of every reset is.
-
-Watchdog
-~~~~~~~~
-
-The testbench counts the cycles in which something is outstanding (an offered beat, a register access, an
-accepted beat not yet delivered, or expected beats after the end of the stimulus) and nothing moves (no
-beat accepted or delivered, no access completed, no reset). When the count reaches ``watchdog`` the case
-fails, and for a mutant this counts as a kill. Idle cycles with nothing outstanding, such as a long ``C``
-line, are not counted.
-
-Cover points
-~~~~~~~~~~~~
-
-``make coverage`` requires every cover point of ``dv/cd/tb/cover_points.txt`` to be hit. The points cover
-input gaps of 0, 1, 2 and 3 or more cycles, a full output buffer, stalls with a beat waiting and inside an
-input gap, a sink that waits for valid, all-zero and full-scale input, full-scale output, APPLY and GENERATE
-accepted and refused, APPLY with an accepted beat, in a stopped cycle and with the input idle, PENDING and
-BUSY read high and then low, shadow writes, active reads, the wrap of ``COEF_INDEX`` from N - 1 to 0, every
-kind of refused access, a partial strobe write, an access and a beat in the first cycle after reset, a reset
-in mid-traffic and with a beat waiting, a change of ``POWER_COUNT``, a nonzero ``SAT_COUNT`` and CLEAR.
-
-The cover module tells the kinds of refused access apart from the address, the write data and the
-``COEF_INDEX`` writes it has seen, never from the design. A refusal that only BUSY or PENDING explains (a
-single APPLY or GENERATE, an otherwise valid shadow write, or a shadow read) is counted as such, and a
-saturated output part is counted as an output part at -128 or 127.
-
-Case settings
-~~~~~~~~~~~~~
-
-``case.cfg`` holds ``key=value`` lines, and a plusarg of the same key overrides a line. An unknown key or
-value fails the case.
-
-================= ======= =========================================================================
-Key               Default Meaning
-================= ======= =========================================================================
-``sink``          always  ``always``, ``random`` (ready with probability ``ready_pct``), ``wait_valid``
-                          (ready only after valid, after 0 to 3 cycles) or ``gap_stall`` (low ready
-                          aimed at idle input cycles, which the case must reach at least once)
-``ready_pct``     100     percentage of ready cycles of the random sink
-``seed``          1       seed of the sink's pattern and of the data on idle input cycles
-``watchdog``      2000    cycles without progress before the case fails
-``check_latency`` 0       1 also checks the latency in the scoreboard, with the ``always`` sink only
-================= ======= =========================================================================
-
 Targets
 -------
 
-Two accuracy targets of "Dispersion compensator interface" are measured on every ``target_*`` case, in the
-full build. ``dv/cd/model/cd_targets.py`` reads the case folder (``targets.json``, ``inputs.npz`` and the beats
-the RTL delivered in ``received.txt``) and fails on a miss, on a missing or short ``received.txt``, on a line it
+Two accuracy targets of "Dispersion compensator interface" are measured on each ``target_*`` case, in the full
+build. ``dv/cd/model/cd_targets.py`` reads the case folder (``targets.json``, ``inputs.npz`` and the beats the
+RTL delivered in ``received.txt``) and fails on a miss, on a missing or short ``received.txt``, on a line it
 cannot parse and on a reset after the first beat. ``dv/cd/model/test_targets_model.py`` runs the same
-measurements with the bit-true model's output in place of the RTL's, so the model meets the targets before
-any simulation.
+measurements with the bit-true model's output in place of the RTL's, which shows that the model meets the
+targets before any simulation.
 
-The channel (``dv/cd/model/cd_channel.py``) sends random QPSK or 16QAM symbols on both polarizations at
-16 GBd with root-raised-cosine pulses at two samples per symbol (fs = 32 GS/s). The fibre multiplies the
-spectrum by exp(jπ D L λ^2 f^2 / c) at 1550 nm (the interface's convention) over one long FFT, and white Gaussian noise is added after
-it. The noise variance per sample is Es divided by the stated Es/N0, which is exactly the SNR at the output
-of a matched root-raised-cosine filter, so the pulse seen after that filter is a raised cosine. QPSK runs at
-Q = 9 dB (Es/N0 = 9 dB) and 16QAM at the Es/N0 of a pre-FEC BER of 2e-2 with Gray mapping per axis
-(12.71 dB). The sum is scaled so that each I and Q component has the stated rms against full scale 128, then
-rounded and clipped to 8 bits. The case sets ``CHIRP`` and ``EDGE`` as section "Chirp and band window" derives
-them, for example ``CHIRP`` = -5,378,022 at +5,000 ps/nm, and E = 36 for roll-off 0.1 and 39 for 0.2.
+The channel (``dv/cd/model/cd_channel.py``) sends random QPSK or 16QAM symbols on both polarizations at 16 GBd
+with root-raised-cosine pulses at two samples per symbol (fs = 32 GS/s). The fibre multiplies the spectrum by
+exp(jπ D L λ^2 f^2 / c) at 1550 nm (the convention of the interface) over one long FFT, and white Gaussian
+noise is added after it. The noise variance per sample is Es divided by the stated Es/N0, which equals the SNR
+at the output of a matched root-raised-cosine filter, and the pulse seen after that filter is a raised cosine.
+QPSK runs at Q = 9 dB (Es/N0 = 9 dB) and 16QAM at the Es/N0 of a pre-FEC BER of 2e-2 with Gray mapping per
+axis (12.71 dB). The sum is scaled so that each I and Q component has the stated rms against full scale 128,
+then rounded and clipped to 8 bits. The case sets ``CHIRP`` and ``EDGE`` as section "Chirp and band window"
+derives them, for example ``CHIRP`` = -5,378,022 at +5,000 ps/nm, and E = 36 for roll-off 0.1 and 39 for 0.2.
 
 Fixed-point error
 ~~~~~~~~~~~~~~~~~
@@ -334,7 +332,7 @@ Fixed-point error
 The reference is the float64 form of the same overlap-save: the same blocks of P history and M new samples
 of the 8-bit input (zero history before the first beat), the exact chirp of the programmed ``CHIRP`` value
 and the exact window of ``EDGE``, with no rounding. The error ratio is the power of that reference over the
-power of the RTL output's difference from it, summed over every delivered sample of X and Y. The target is
+power of the RTL output's difference from it, summed over all delivered samples of X and Y. The target is
 at least 30 dB.
 
 Q penalty
@@ -359,8 +357,9 @@ standard error, which is 0.005 to 0.017 dB with 1,200 beats (about 0.02 dB for Q
 Target cases
 ~~~~~~~~~~~~
 
-Every case runs 1,200 beats with an always-ready sink, after GENERATE with the case's ``CHIRP`` and ``EDGE``
-and an APPLY before the first beat. The figures are the bit-true model's, measured by ``make cd-test-model``.
+Each target case runs 1,200 beats with an always-ready sink, after GENERATE with the case's ``CHIRP`` and
+``EDGE`` and an APPLY before the first beat. The figures are the bit-true model's, measured by ``make
+cd-test-model``.
 
 ==================================== ====== ====== ======== === ======== ======= ======= ==========
 Case                                 Format ps/nm  Roll-off rms Error dB Model Q Ideal Q Penalty dB
@@ -377,9 +376,9 @@ Case                                 Format ps/nm  Roll-off rms Error dB Model Q
 ``target_fixed_point_rms4``          16QAM  0      0.2      1/4 39.81    6.237   6.236   -0.001
 ==================================== ====== ====== ======== === ======== ======= ======= ==========
 
-The model's test also runs shorter records (600 beats) at every 1,250 ps/nm from -5,000 to +5,000, both
+The model's test also runs shorter records (600 beats) at each 1,250 ps/nm from -5,000 to +5,000, both
 roll-offs and input levels of 1/8, 3/16 and 1/4 in turn, for both formats. The error ratio stays between
 33.6 and 39.8 dB and the penalty within ±0.04 dB. It checks as well that the fibre's response times the
 compensator's float64 chirp of the rounded ``CHIRP`` value, without window, is the pure delay of P/2 samples
-to within 2e-6 at every bin, and that the opposite sign leaves an error of order one, which fixes the sign
+to within 2e-6 at each bin, and that the opposite sign leaves an error of order one, which fixes the sign
 convention of channel and compensator.

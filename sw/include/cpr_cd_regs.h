@@ -51,7 +51,7 @@
 #define CPR_CD_POWER_WINDOW_LOG_MASK UINT32_C(0x0000000F)
 #define CPR_CD_POWER_WINDOW_LOG_MAX 10u
 
-/* COEF_INDEX, bin and bank reached through COEF_DATA. INDEX steps after every access that is not refused */
+/* COEF_INDEX, bin and bank reached through COEF_DATA. INDEX steps after each access that is not refused */
 #define CPR_CD_COEF_INDEX_OFFSET 0x020u
 #define CPR_CD_COEF_INDEX_RESET UINT32_C(0x00000000)
 #define CPR_CD_COEF_INDEX_INDEX_SHIFT 0
