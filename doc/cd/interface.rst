@@ -140,8 +140,8 @@ rounded only once, into ``CHIRP``.
 
 The band window W keeps the chirp to the signal band. Across the whole sampled band the chirp's group delay
 spans far more than P samples (about 40 samples at 5,000 ps/nm in the full build), and the taps it would put
-beyond P wrap around the block. W is one for |f| <= E, where E is ``EDGE``, follows a short raised-cosine
-taper over the next three bins (weights 219/256, 128/256 and 37/256 at |f| = E + 1, E + 2, E + 3) and is zero
+beyond P wrap around the block. W is one for ``|f|`` <= E, where E is ``EDGE``, follows a short raised-cosine
+taper over the next three bins (weights 219/256, 128/256 and 37/256 at ``|f|`` = E + 1, E + 2, E + 3) and is zero
 from E + 4 on. Software sets E to the first bin at or beyond the edge of the signal band, E = ceil((1 + ρ) Rs
 / 2 / (fs/N)) for symbol rate Rs and roll-off ρ, which is 36 for ρ = 0.1 and 39 for ρ = 0.2 at 16 GBd in the
 full build. Within that band the group delay spreads over about 25 samples at ±5,000 ps/nm, which leaves room
