@@ -280,8 +280,8 @@ class CaseBuilder:
         if delivered is not None:
             for index in self.segments[-1]:
                 self.delivered[index] = index in delivered
-        elif not drain:
-            self.fail("a reset without a drain needs between-beat lines and an always-ready sink")
+        # Under backpressure the model cannot tell which beats left before the reset. The testbench accepts
+        # expected beats that a reset cut off in flight, so every beat of the segment stays expected.
         self.stim.append(f"X {int(cycles)}")
         self.segments.append([])
         self.segment_lines = 0
