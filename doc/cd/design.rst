@@ -104,11 +104,11 @@ layout build the total scale is 1/4 x 1 x 1/8 = 1/32.
 
 Each value fits the signed word widths below for any 8-bit input and any bank within the coefficient range,
 and the RTL asserts this at each layer. The forward widths are the exact maxima of the linear maps from the
-box of 8-bit inputs, plus the rounding error. The inverse widths come from the bound
-``|value|`` <= g sqrt(S) N x 256 for a value that sums S products with twiddle gain g, because the Cauchy-Schwarz inequality and Parseval's
-theorem limit the sum of ``|X(k)|`` over any S bins to sqrt(S) N x 181 and no coefficient has a magnitude above
-sqrt(2). The bound is reached only by an adversarial input and bank, but it costs only a bit or two over
-typical values.
+box of 8-bit inputs, plus the rounding error. The inverse widths come from the bound ``|value|`` <= g sqrt(S)
+N x 256 for a value that sums S products with twiddle gain g, because the Cauchy-Schwarz inequality and
+Parseval's theorem limit the sum of ``|X(k)|`` over any S bins to sqrt(S) N x 181 and no coefficient has a
+magnitude above sqrt(2). The bound is reached only by an adversarial input and bank, but it costs only a bit
+or two over typical values.
 
 =============== ====== ==================================== ==================================================
 Build           Input  Per step: butterflies, twiddles      Radix-2 output
@@ -139,8 +139,8 @@ a signed integer and B = -P/(2N) x 2^32 = -2^29 (both builds),
 all modulo 2^32, where b f at f = -N/2 is P/4 turns, a whole number, and drops out. The phase goes to the
 repository's quarter-wave sine and cosine table through the 10-bit index i = floor((φ + 2^21) / 2^22) mod
 1024, which gives C = round(2047 cos(2π i/1024)) and S = round(2047 sin(2π i/1024)). The window weight w is
-256 for ``|f|`` <= E, 219, 128 and 37 for ``|f|`` = E + 1, E + 2 and E + 3, and 0 beyond, where E is ``EDGE`` with
-values above N/2 taken as N/2. The coefficient of bin k = f mod N is
+256 for ``|f|`` <= E, 219, 128 and 37 for ``|f|`` = E + 1, E + 2 and E + 3, and 0 beyond, where E is ``EDGE``
+with values above N/2 taken as N/2. The coefficient of bin k = f mod N is
 
     H(k) = rnd9(w C) + j rnd9(w S),
 

@@ -141,11 +141,11 @@ rounded only once, into ``CHIRP``.
 The band window W keeps the chirp to the signal band. Across the whole sampled band the chirp's group delay
 spans far more than P samples (about 40 samples at 5,000 ps/nm in the full build), and the taps it would put
 beyond P wrap around the block. W is one for ``|f|`` <= E, where E is ``EDGE``, follows a short raised-cosine
-taper over the next three bins (weights 219/256, 128/256 and 37/256 at ``|f|`` = E + 1, E + 2, E + 3) and is zero
-from E + 4 on. Software sets E to the first bin at or beyond the edge of the signal band, E = ceil((1 + ρ) Rs
-/ 2 / (fs/N)) for symbol rate Rs and roll-off ρ, which is 36 for ρ = 0.1 and 39 for ρ = 0.2 at 16 GBd in the
-full build. Within that band the group delay spreads over about 25 samples at ±5,000 ps/nm, which leaves room
-inside P = 32 for most of the ringing (see "Output relation"). An ``EDGE`` of N/2 or more sets W to one
+taper over the next three bins (weights 219/256, 128/256 and 37/256 at ``|f|`` = E + 1, E + 2, E + 3) and is
+zero from E + 4 on. Software sets E to the first bin at or beyond the edge of the signal band, E = ceil((1 +
+ρ) Rs / 2 / (fs/N)) for symbol rate Rs and roll-off ρ, which is 36 for ρ = 0.1 and 39 for ρ = 0.2 at 16 GBd in
+the full build. Within that band the group delay spreads over about 25 samples at ±5,000 ps/nm, which leaves
+room inside P = 32 for most of the ringing (see "Output relation"). An ``EDGE`` of N/2 or more sets W to one
 everywhere, and with ``CHIRP`` = 0 the generator then writes the reset bank, the pure delay.
 
 The specified range is ±5,000 ps/nm at 16 GBd, two samples per symbol and a roll-off up to 0.2, with E set as
