@@ -1,8 +1,8 @@
 // The spectral multiply forms Z(k) = round_10(X(k) H(k)) for all bins of both polarizations with the active
-// bank, which sits in flip-flops and is read in full each cycle. Stage 1 only registers the spectra, and
-// stage 2 forms the products from that register. The bank loads from the shadow bank at the advancing edge
-// at which a tagged slot enters stage 1, and the tagged slot and all later ones see the new bank. The slot
-// ahead still sees the old bank because it leaves stage 1 at that same edge.
+// bank, which sits in flip-flops and is read in full each cycle. Stage 1 recodes the spectra into radix-4
+// digits, and stage 2 forms the partial products of those digits with the bank by hand and sums them. The bank
+// loads from the shadow bank at the advancing edge at which a tagged slot enters stage 1, so the slot ahead,
+// which leaves stage 1 at that edge, still sees the old bank and the tagged slot sees the new one.
 module cpr_cd_mult #(
     parameter cpr_cd_pkg::cpr_cd_cfg_t CFG = cpr_cd_pkg::CPR_CD_CFG_DEFAULT
 ) (
@@ -29,11 +29,15 @@ module cpr_cd_mult #(
   // Two exact products and the rounding constant, before the shift
   localparam int unsigned SumWidth = SpecWidth + CoefWidth + 1;
   localparam int unsigned ShiftedWidth = SumWidth - CoefFrac;
+  localparam int unsigned Digits = (SpecWidth + 1) / 2;
+  localparam int unsigned MultipleWidth = CoefWidth + 1;
 
   typedef logic signed [SpecWidth-1:0] spec_part_t;
   typedef logic signed [ProductWidth-1:0] product_part_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [ShiftedWidth-1:0] shifted_t;
+  typedef logic signed [2*Digits-1:0] digit_word_t;
+  typedef logic signed [MultipleWidth-1:0] multiple_t;
   typedef struct packed {
     spec_part_t re;
     spec_part_t im;
@@ -42,7 +46,18 @@ module cpr_cd_mult #(
     product_part_t re;
     product_part_t im;
   } cplx_product_t;
+  typedef struct packed {
+    logic negative;
+    logic one;
+    logic two;
+  } digit_t;
+  typedef digit_t [Digits-1:0] digits_t;
+  typedef struct packed {
+    digits_t re;
+    digits_t im;
+  } cplx_digits_t;
   typedef cplx_spec_t [Polarizations-1:0][Points-1:0] spectra_t;
+  typedef cplx_digits_t [Polarizations-1:0][Points-1:0] recoded_t;
   typedef cplx_product_t [Polarizations-1:0][Points-1:0] products_t;
   typedef cplx_coef_t [Points-1:0] bank_t;
 
@@ -54,8 +69,56 @@ module cpr_cd_mult #(
     return bank;
   endfunction
 
+  // Radix-4 digits, each -2 to 2
+  function automatic digits_t recode(spec_part_t value);
+    digits_t digits;
+    logic [2*Digits:0] bits;
+    bits = {digit_word_t'(value), 1'b0};
+    for (int unsigned d = 0; d < Digits; d++) begin
+      digits[d].negative = bits[2*d+2];
+      digits[d].one = bits[2*d+1] ^ bits[2*d];
+      digits[d].two = (bits[2*d+2] && !bits[2*d+1] && !bits[2*d]) ||
+          (!bits[2*d+2] && bits[2*d+1] && bits[2*d]);
+    end
+    return digits;
+  endfunction
+
+  // Partial products of one real product, negated if asked. A negative row is the one's complement of its
+  // multiple, with the missing one added at the row's LSB. We flip the sign bit of each row instead of
+  // extending it, which adds 2^(MultipleWidth-1) per row, and take that back in the sum's offset.
+  function automatic sum_t partial_rows(digits_t digits, coef_t coef, logic negate);
+    sum_t rows;
+    sum_t ones;
+    rows = '0;
+    ones = '0;
+    for (int unsigned d = 0; d < Digits; d++) begin
+      logic negative;
+      multiple_t multiple;
+      multiple_t row;
+      logic [MultipleWidth-1:0] biased;
+      negative = digits[d].negative ^ negate;
+      multiple = digits[d].one ? multiple_t'(coef) : digits[d].two ? multiple_t'(coef) <<< 1 : '0;
+      row = multiple ^ {MultipleWidth{negative}};
+      biased = {!row[MultipleWidth-1], row[MultipleWidth-2:0]};
+      rows = rows + (sum_t'(biased) << (2 * d));
+      ones[2*d] = negative;
+    end
+    return rows + ones;
+  endfunction
+
+  function automatic sum_t row_bias();
+    sum_t bias;
+    bias = '0;
+    for (int unsigned d = 0; d < Digits; d++) begin
+      bias = bias + (sum_t'(1) << (MultipleWidth - 1 + 2 * d));
+    end
+    return bias;
+  endfunction
+
   localparam bank_t DelayBank = delay_bank();
   localparam sum_t Half = sum_t'(1) <<< (CoefFrac - 1);
+  // Rounding constant less the row bias of both products
+  localparam sum_t Offset = Half - 2 * row_bias();
 
   localparam shifted_t ProductMax = shifted_t'(2 ** (ProductWidth - 1) - 1);
   localparam shifted_t ProductMin = shifted_t'(-(2 ** (ProductWidth - 1)));
@@ -63,7 +126,8 @@ module cpr_cd_mult #(
   info_t first_info_q;
   info_t second_info_q;
   spectra_t spectra;
-  spectra_t spectra_q;
+  recoded_t recoded;
+  recoded_t recoded_q;
   products_t products;
   products_t products_q;
   bank_t active_q;
@@ -97,23 +161,30 @@ module cpr_cd_mult #(
 
   assign info_o = second_info_q;
 
-  // Stage 1: spectrum register
+  // Stage 1: recoded spectra
   assign spectra[0] = spec_x_i;
   assign spectra[1] = spec_y_i;
 
+  always_comb begin
+    for (int unsigned p = 0; p < Polarizations; p++) begin
+      for (int unsigned k = 0; k < Points; k++) begin
+        recoded[p][k].re = recode(spectra[p][k].re);
+        recoded[p][k].im = recode(spectra[p][k].im);
+      end
+    end
+  end
+
   cpr_pipe #(
       .Depth (1),
-      .data_t(spectra_t)
+      .data_t(recoded_t)
   ) u_spectra (
       .clk_i(clk_i),
       .advance_i(advance_i),
-      .data_i(spectra),
-      .data_o(spectra_q)
+      .data_i(recoded),
+      .data_o(recoded_q)
   );
 
-  // Stage 2: products and rounding
-  // Each part is written as one sum with the rounding constant, so that synthesis builds a single adder tree
-  // for both products. This is the tightest path of the unit.
+  // Stage 2: partial products, sums and rounding
   always_comb begin
     for (int unsigned p = 0; p < Polarizations; p++) begin
       for (int unsigned k = 0; k < Points; k++) begin
@@ -121,10 +192,10 @@ module cpr_cd_mult #(
         sum_t im_sum;
         shifted_t re_shifted;
         shifted_t im_shifted;
-        re_sum = sum_t'(spectra_q[p][k].re) * sum_t'(active_q[k].re) -
-            sum_t'(spectra_q[p][k].im) * sum_t'(active_q[k].im) + Half;
-        im_sum = sum_t'(spectra_q[p][k].re) * sum_t'(active_q[k].im) +
-            sum_t'(spectra_q[p][k].im) * sum_t'(active_q[k].re) + Half;
+        re_sum = partial_rows(recoded_q[p][k].re, active_q[k].re, 1'b0) +
+            partial_rows(recoded_q[p][k].im, active_q[k].im, 1'b1) + Offset;
+        im_sum = partial_rows(recoded_q[p][k].re, active_q[k].im, 1'b0) +
+            partial_rows(recoded_q[p][k].im, active_q[k].re, 1'b0) + Offset;
         re_shifted = shifted_t'(re_sum >>> CoefFrac);
         im_shifted = shifted_t'(im_sum >>> CoefFrac);
         products[p][k].re = product_part_t'(re_shifted);
@@ -168,6 +239,35 @@ module cpr_cd_mult #(
     end
   end
 
+  function automatic digit_word_t digit_value(digits_t digits);
+    digit_word_t value;
+    value = '0;
+    for (int unsigned d = 0; d < Digits; d++) begin
+      digit_word_t magnitude;
+      magnitude = digits[d].one ? digit_word_t'(1) : digits[d].two ? digit_word_t'(2) : '0;
+      value = value + ((digits[d].negative ? -magnitude : magnitude) <<< (2 * d));
+    end
+    return value;
+  endfunction
+
+  // Spectra of the slot in stage 1, as taken and as its digits give them back with the selects that the
+  // partial products use
+  spectra_t taken_q;
+  spectra_t decoded;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) taken_q <= spectra;
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < Polarizations; p++) begin
+      for (int unsigned k = 0; k < Points; k++) begin
+        decoded[p][k].re = spec_part_t'(digit_value(recoded_q[p][k].re));
+        decoded[p][k].im = spec_part_t'(digit_value(recoded_q[p][k].im));
+      end
+    end
+  end
+
   a_load_is_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_o == (advance_i && info_i.apply));
   a_bank_held :
@@ -189,6 +289,8 @@ module cpr_cd_mult #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i |=> second_info_q == $past(
       first_info_q
   ));
+  a_digits_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_info_q.valid |-> decoded == taken_q);
   a_products_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance_i && first_info_q.valid |-> overflow == '0);
