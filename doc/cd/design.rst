@@ -37,7 +37,7 @@ Unit          Instance          Cycles Stages
 Ingress       ``u_ingress``     1      block of P history and M new samples per polarization
 FFT           ``u_fft_x/y``     6      per radix-4 step: two butterfly layers, then the twiddle layer (the
                                        last twiddle layer shares its cycle with the radix-2 layer)
-Multiply      ``u_mult``        2      spectrum register, then complex multiply and rounding
+Multiply      ``u_mult``        2      radix-4 recoding, then partial products, sums and rounding
 IFFT          ``u_ifft_x/y``    6      as the FFT, with conjugated twiddles, pruned to the M kept outputs
 Output        ``u_output``      2      rounding and saturation, then the two-entry buffer
 ============= ================= ====== ======================================================================
@@ -181,13 +181,19 @@ before it is built in full, because each of its outputs still feeds a kept bin.
 Spectral multiply
 ~~~~~~~~~~~~~~~~~
 
-``cpr_cd_mult`` holds the active bank in flip-flops, read in full each cycle. Its first stage registers the
-spectra and its second forms the N complex products per polarization and rounds them. The active bank is
-loaded from the shadow bank at the advancing edge at which the tagged slot enters the first stage. The slot
-ahead of it leaves the first stage at the same edge, with its products formed from the old bank, and the
-tagged slot's products are formed one cycle later from the new one. This is why the products sit in the second
-stage and the first one only registers. The unit reports the load to the coefficient unit, which clears
-PENDING.
+``cpr_cd_mult`` holds the active bank in flip-flops, read in full each cycle. Its first stage recodes each
+spectrum part into radix-4 digits (-2 to 2, each held as a sign, a one and a two select), 8 digits for the full
+build's 16-bit parts and 7 for the layout build's 14-bit parts. The second stage forms the partial products of the digits with the bank by hand, each a
+select of 0, H or 2H that is inverted for a negative digit, and sums them with the rounding constant in one
+tree per part. The recoding does not depend on the bank, so it can sit ahead of the load. The products are
+formed in the second stage because the active bank is loaded from the shadow bank at the advancing edge at
+which the tagged slot enters the first stage. The slot ahead of it leaves the first stage at the same edge,
+with its products formed from the old bank, and the tagged slot's products are formed one cycle later from the
+new one. The unit reports the load to the coefficient unit, which clears PENDING.
+
+We form the partial products by hand because, with the multiplies written as products, synthesis derived
+its multiples from the bank in the second stage. Each of those nets drove 20 to 50 loads, and the stage missed
+the clock with ideal clocks and no buffer repair.
 
 Output
 ~~~~~~
