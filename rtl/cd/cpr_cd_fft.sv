@@ -80,6 +80,20 @@ module cpr_cd_fft #(
     return int'($floor(value + 0.5));
   endfunction
 
+  // Nonzero digits of the canonical signed-digit form
+  function automatic int unsigned signed_digits(int value);
+    int unsigned digits = 0;
+    int rest = value < 0 ? -value : value;
+    while (rest != 0) begin
+      if (rest % 2 != 0) begin
+        digits++;
+        rest = (rest % 4 == 3) ? rest + 1 : rest - 1;
+      end
+      rest = rest / 2;
+    end
+    return digits;
+  endfunction
+
   function automatic int sign_of(int value);
     return (value > 0) ? 1 : (value < 0) ? -1 : 0;
   endfunction
@@ -226,11 +240,34 @@ module cpr_cd_fft #(
         assign turned  = rotate(value, sign_of(Cos), sign_of(Sin));
         assign product = cplx(turned.re * Magnitude, turned.im * Magnitude);
       end else begin : g_general
-        localparam exact_t CosValue = exact_t'(Cos);
-        localparam exact_t SinValue = exact_t'(Sin);
-        assign product = cplx(
-            value.re * CosValue - value.im * SinValue, value.re * SinValue + value.im * CosValue
-        );
+        // Three products, with the data's re + im summed and registered in the butterfly stage. The twiddle
+        // stage missed the clock with four, because each butterfly bit then fed two products. The shared
+        // product takes whichever of the two parts has fewer signed digits.
+        localparam bit ShareCos = signed_digits(Cos) <= signed_digits(Sin);
+        localparam exact_t Shared = exact_t'(ShareCos ? Cos : Sin);
+        localparam exact_t SumValue = exact_t'(Cos + Sin);
+        localparam exact_t DifferenceValue = exact_t'(Sin - Cos);
+
+        butterfly_word_t word;
+        logic signed [ButterflyWidth:0] sum_q;
+        exact_t shared;
+
+        assign word.re = ButterflyWidth'(butterfly[step][position].re);
+        assign word.im = ButterflyWidth'(butterfly[step][position].im);
+
+        always_ff @(posedge clk_i) begin
+          if (advance_i) begin
+            sum_q <= (ButterflyWidth + 1)'(word.re) + (ButterflyWidth + 1)'(word.im);
+          end
+        end
+
+        assign shared = exact_t'(sum_q) * Shared;
+
+        if (ShareCos) begin : g_share_cos
+          assign product = cplx(shared - value.im * SumValue, shared + value.re * DifferenceValue);
+        end else begin : g_share_sin
+          assign product = cplx(value.re * SumValue - shared, shared - value.im * DifferenceValue);
+        end
       end
 
       assign twiddled[step][position] = cplx(
