@@ -174,6 +174,13 @@ constant (1/sqrt(2)) for both parts. Radix 2 would need twiddles after each laye
 only one butterfly layer. The layout build has 28 non-trivial twiddles per transform, 12 of them multiples of
 exp(jπ/4).
 
+A general twiddle (c + js) takes three constant products instead of four. The butterfly stage also registers
+the sum x + y of each output x + jy that meets a general twiddle. The twiddle stage then forms the real part
+as c (x + y) - (c + s) y and the imaginary part as c (x + y) + (s - c) x. Where s has fewer signed digits than
+c, s (x + y) is shared instead. The result is exact, so the transform is bit for bit the same. With four products each butterfly bit fed two of
+them, and the twiddle stage of the inverse transform missed the clock with ideal clocks and no buffer repair.
+The sums add about 2,300 flip-flops per transform in the full build.
+
 The inverse transform of the full build keeps bins 32 to 127. Its radix-2 layer and output registers are built
 only for those bins, which saves 32 of the 128 radix-2 adds (8 of 32 in the layout build). The twiddle layer
 before it is built in full, because each of its outputs still feeds a kept bin.
@@ -225,5 +232,5 @@ Area
 
 The estimate for the full build, before synthesis, is about 0.2 mm2 of standard cells against the limit of
 0.3 mm2. The four transforms take about half of it and the 256 general complex multiplies of the spectral
-multiply about a third. The pipeline holds about 130,000 flip-flops, most of them in the transform stages,
+multiply about a third. The pipeline holds about 140,000 flip-flops, most of them in the transform stages,
 and the two banks add 6,144. ``make cd-synth`` reports the area per unit and the twiddle count.
