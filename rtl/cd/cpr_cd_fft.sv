@@ -1,10 +1,10 @@
 // Fully parallel N-point transform, forward or inverse
 //
 // We run radix-4 decimation in frequency on all N points at once and finish with one radix-2 layer. Each
-// radix-4 step has its two butterfly layers in one registered stage and its twiddle layer in the next, and the
-// last twiddle layer shares its stage with the radix-2 layer. Every twiddle is a constant, so each product is a
-// multiply by a constant, and synthesis builds it from shifted adds. The outputs are wired to their bins in
-// natural order, and the radix-2 layer is built only for the kept bins.
+// radix-4 step registers its two butterfly layers in one stage and its twiddle layer in the next, and the
+// last twiddle layer shares its stage with the radix-2 layer. The twiddles are constants, and synthesis
+// builds each product from shifted adds. The outputs are wired to their bins in natural order, and the
+// radix-2 layer is built only for the kept bins.
 module cpr_cd_fft #(
     parameter int unsigned Points = 128,
     parameter int unsigned Kept = Points,
@@ -28,7 +28,7 @@ module cpr_cd_fft #(
   localparam int unsigned FirstKept = Points - Kept;
   localparam int signed Sigma = Inverse ? 1 : -1;
 
-  // Wide enough for every exact value, including a twiddle product ahead of its rounding
+  // Holds any exact value, including a twiddle product before its rounding
   localparam int unsigned ExactWidth = widest_layer() + TwiddleFrac + 4;
 
   typedef logic signed [ExactWidth-1:0] exact_t;
@@ -78,6 +78,20 @@ module cpr_cd_fft #(
     angle = 2.0 * 3.14159265358979323846 * real'(exponent) / real'(length);
     value = real'(1 << TwiddleFrac) * (sine ? $sin(angle) : $cos(angle));
     return int'($floor(value + 0.5));
+  endfunction
+
+  // Nonzero digits of the canonical signed-digit form
+  function automatic int unsigned signed_digits(int value);
+    int unsigned digits = 0;
+    int rest = value < 0 ? -value : value;
+    while (rest != 0) begin
+      if (rest % 2 != 0) begin
+        digits++;
+        rest = (rest % 4 == 3) ? rest + 1 : rest - 1;
+      end
+      rest = rest / 2;
+    end
+    return digits;
   endfunction
 
   function automatic int sign_of(int value);
@@ -226,11 +240,34 @@ module cpr_cd_fft #(
         assign turned  = rotate(value, sign_of(Cos), sign_of(Sin));
         assign product = cplx(turned.re * Magnitude, turned.im * Magnitude);
       end else begin : g_general
-        localparam exact_t CosValue = exact_t'(Cos);
-        localparam exact_t SinValue = exact_t'(Sin);
-        assign product = cplx(
-            value.re * CosValue - value.im * SinValue, value.re * SinValue + value.im * CosValue
-        );
+        // Three products, with the data's re + im summed and registered in the butterfly stage. The twiddle
+        // stage missed the clock with four, because each butterfly bit then fed two products. The shared
+        // product takes whichever of the two parts has fewer signed digits.
+        localparam bit ShareCos = signed_digits(Cos) <= signed_digits(Sin);
+        localparam exact_t Shared = exact_t'(ShareCos ? Cos : Sin);
+        localparam exact_t SumValue = exact_t'(Cos + Sin);
+        localparam exact_t DifferenceValue = exact_t'(Sin - Cos);
+
+        butterfly_word_t word;
+        logic signed [ButterflyWidth:0] sum_q;
+        exact_t shared;
+
+        assign word.re = ButterflyWidth'(butterfly[step][position].re);
+        assign word.im = ButterflyWidth'(butterfly[step][position].im);
+
+        always_ff @(posedge clk_i) begin
+          if (advance_i) begin
+            sum_q <= (ButterflyWidth + 1)'(word.re) + (ButterflyWidth + 1)'(word.im);
+          end
+        end
+
+        assign shared = exact_t'(sum_q) * Shared;
+
+        if (ShareCos) begin : g_share_cos
+          assign product = cplx(shared - value.im * SumValue, shared + value.re * DifferenceValue);
+        end else begin : g_share_sin
+          assign product = cplx(value.re * SumValue - shared, shared - value.im * DifferenceValue);
+        end
       end
 
       assign twiddled[step][position] = cplx(
@@ -299,7 +336,7 @@ module cpr_cd_fft #(
 
   // Assertions
 `ifndef SYNTHESIS
-  // The disable terms read the reset as a plain signal, which Verilator takes for a synchronous use.
+  // The disable terms read the reset as a plain signal, which Verilator takes for a synchronous use
   // verilator lint_off SYNCASYNCNET
   function automatic logic fits(exact_cplx_t value, int unsigned width);
     exact_t re_top;

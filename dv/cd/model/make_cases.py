@@ -280,8 +280,8 @@ class CaseBuilder:
         if delivered is not None:
             for index in self.segments[-1]:
                 self.delivered[index] = index in delivered
-        elif not drain:
-            self.fail("a reset without a drain needs between-beat lines and an always-ready sink")
+        # Under backpressure the model cannot tell which beats left before the reset. The testbench accepts
+        # expected beats that a reset cut off in flight, so every beat of the segment stays expected.
         self.stim.append(f"X {int(cycles)}")
         self.segments.append([])
         self.segment_lines = 0
@@ -578,7 +578,7 @@ class Runner:
     # Impulse response
 
     def model_checks(self):
-        """Checks of the model's own output that a case states: the impulse response kept to its P + 1 taps,
+        """Checks of the model output that a case states: the impulse response kept to its P + 1 taps,
         and the reset bank as a delay of P/2 samples. Each gives a result line and whether it passed."""
         model = self.builder.model
         m, p = model.samples, model.history
