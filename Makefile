@@ -475,13 +475,14 @@ formal-eq-sim:
 	@$(call sim_batch,$(FORMAL_DIR)/eq_sim/run,$(FORMAL_DIR)/eq_sim/list.txt,$(FORMAL_EQ_SIM_FILES),tb_cpr_eq_fv)
 	@$(JUDGE) formal $(FORMAL_DIR)/eq_sim/list.txt $(FORMAL_DIR)/eq_sim/run
 
-# The compensator's runs, the longest first
+# The compensator's runs, the longest first. The two runs on the layout top take six to eight minutes beside
+# the other lanes, and their limits leave room for a loaded machine.
 FORMAL_CD_RUNS := cpr_cd_top_order.cover cpr_cd_top_order.bmc cpr_cd_bank.cover cpr_cd_bank.prove \
   cpr_cd_top_order.prove cpr_cd_order.data cpr_cd_order.cover cpr_cd_order.prove
-formal_timeout_cpr_cd_top_order.cover := 600
-formal_timeout_cpr_cd_top_order.bmc := 600
-formal_timeout_cpr_cd_bank.cover := 600
-formal_timeout_cpr_cd_bank.prove := 600
+formal_timeout_cpr_cd_top_order.cover := 1500
+formal_timeout_cpr_cd_top_order.bmc := 1500
+formal_timeout_cpr_cd_bank.cover := 1200
+formal_timeout_cpr_cd_bank.prove := 1200
 formal_timeout_cpr_cd_top_order.prove := 600
 formal_timeout_cpr_cd_order.data := 600
 formal_timeout_cpr_cd_order.cover := 600

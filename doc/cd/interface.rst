@@ -87,9 +87,11 @@ hold ``out_ready_i`` low until it sees ``out_valid_o``.
 
 The compensator is one pipeline that advances as a whole. In an *advancing cycle* all stages move one slot on,
 and a cycle without an accepted beat sends a bubble. ``in_ready_o`` is high in the advancing cycles and only
-in them. A beat accepted in an advancing cycle t is presented on ``out_valid_o`` in cycle t + 17 of the full
-build and t + 13 of the layout build, counting only advancing cycles, unless an older beat is still waiting in
-the output buffer (``cpr_cd_pkg::latency``, within the specification's limit of 24).
+in them. A beat enters the output buffer at the end of its 17th advancing cycle in the full build (13th in the
+layout build), counting its acceptance as the first, and is presented on ``out_valid_o`` from the next cycle
+unless an older beat is still waiting in the buffer. With the pipeline advancing in every cycle, a beat
+accepted in cycle t is presented in cycle t + 17 (``cpr_cd_pkg::latency``, within the specification's limit
+of 24).
 
 The output stage is a two-entry buffer. The pipeline stops in a cycle if, and only if, the buffer held two
 beats at the end of the previous cycle. A low ``out_ready_i`` with an empty or half-full buffer costs nothing.

@@ -22,24 +22,28 @@ The design is described in `doc/design.rst`, the ports and registers in `doc/int
 `doc/test_plan.rst` and the review findings in `doc/design_review.rst`. Software finds the register map in
 `sw/include/cpr_regs.h`.
 
-The repository also holds the first of the engine's companion blocks, a 2x2 butterfly equalizer with CMA and
-DD adaptation, in its own subtrees (`rtl/eq/`, `dv/eq/`, `doc/eq/`, `syn/eq/`). It is described in the
-section "Butterfly equalizer" below, and the checks of both blocks run together.
+The repository also holds two of the engine's companion blocks, each in its own subtrees: a 2x2 butterfly
+equalizer with CMA and DD adaptation (`rtl/eq/`, `dv/eq/`, `doc/eq/`, `syn/eq/`) and an overlap-save
+chromatic-dispersion compensator (`rtl/cd/`, `dv/cd/`, `doc/cd/`, `syn/cd/`). They are described in the
+sections "Butterfly equalizer" and "Dispersion compensator" below, and the checks of the three blocks run
+together.
 
-## Release 1.1
+## Release 1.2
 
-This repository is release 1.1. It holds the carrier recovery engine as released in 1.0, whose RTL has not
-changed since, and the first release of the butterfly equalizer. The engine's `ID` register reads 0x4350_5210
-(revision 1.0 of the engine) and the equalizer's 0x4551_5510 (revision 1.0 of the equalizer). The fields of
-both are described in the interface documents. Every figure in this file was measured on the RTL of this
-release by the make target named in its row, unless the row says that it comes from the release run of 1.0,
-on the same engine RTL. The release does not include:
+This repository is release 1.2. It holds the carrier recovery engine as released in 1.0 and the butterfly
+equalizer as released in 1.1, whose RTL has not changed since, and the first release of the dispersion
+compensator. The engine's `ID` register reads 0x4350_5210 (revision 1.0 of the engine), the equalizer's
+0x4551_5510 (revision 1.0 of the equalizer) and the compensator's 0x4344_4310 (revision 1.0 of the
+compensator). The fields of each are described in the interface documents. The compensator's figures were
+measured on the RTL of this release by the make target named in their row. The engine's and the equalizer's
+figures come from the release runs of 1.0 and 1.1 on the same RTL, as their sections say, and the CI run
+below is that of release 1.2. The release does not include:
 
-- a layout of either block's 48-lane build, which is synthesized and timed only (the specification leaves the
-  full width to synthesis and routes a 12-lane build of each block)
+- a layout of a full build, which is synthesized and timed only (the specification leaves the full width to
+  synthesis and routes a reduced build of each block: 12 lanes of the engine and the equalizer, N = 32 of the
+  compensator)
 - gate-level simulation with delays, because the netlists are simulated with cell models that have none
-- the other companion blocks, an overlap-save dispersion compensator and a Gardner timing-recovery loop,
-  which are planned
+- the last companion block, a Gardner timing-recovery loop, which is planned
 - fixes for the known issues listed at the end of each block's section
 
 ## Features
@@ -72,26 +76,22 @@ on the same engine RTL. The release does not include:
 
 `make ci` is the test command. It runs the checks of the first table below and closes with a line
 `N passed, M failed`. CI runs it through `.ci/run`, which first installs the Debian and Python packages it
-needs. The checks run in five lanes side by side: the proofs, the equalizer's cases with their targets,
-coverage and mutants, the same for the engine, the model self-tests, and lint with the unit testbenches.
-Each check leaves its log under `build/results/`, and each step its wall and processor time under
-`build/results/steps/`. A failing test listed in `dv/known_issues.txt` or `dv/eq/known_issues.txt` is
-reported but does not fail the run.
+needs. The checks run in six lanes side by side: the proofs, the equalizer's cases with their targets,
+coverage and mutants, the same for the engine and for the compensator, the model self-tests, and lint with
+the unit testbenches. Each check leaves its log under `build/results/`, and each step its wall and processor
+time under `build/results/steps/`. A failing test listed in `dv/known_issues.txt`, `dv/eq/known_issues.txt`
+or `dv/cd/known_issues.txt` is reported but does not fail the run.
 
-In a clean clone of release 1.1 with an empty HOME, `.ci/run` took 25 minutes (1,509 s) on 8 cores, within
-the 45 minutes that CI aims at, and ended with 439 passed and 1 failed, the failure being the engine's listed
-known issue. An equivalence check of 8 threads ran on the same machine for the first 17 minutes of it. The
-engine's checks alone took 20 minutes in the release run of 1.0, and the two blocks took 51 minutes before
-the checks ran in lanes.
+XXXCI
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the engine's full build (`cpr_top`) and 12-lane build (`cpr_top_layout`) and on the equalizer's (`cpr_eq_top`, `cpr_eq_top_layout`), with the waivers in `lint/` |
-| `make elab` | synthesis reads the four builds and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | both blocks: model self-tests, unit testbenches, every top-level case under the simulator and the target checks (`make eq-test` runs the equalizer's alone) |
-| `make coverage` | the top-level cases of each block under Verilator from a random initial state, with line and branch coverage of `rtl/` and of `rtl/eq/` against 90 percent |
-| `make formal` | SymbiYosys proofs of the engine's stream order (on the 12-lane top and a 4-lane skeleton), pilot judgement and ingress slots, and of the equalizer's stream order and one update a window, and a simulation of the same harnesses |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` and `dv/eq/mutants.tsv` on copies of the RTL |
+| `make lint` | Verilator `-Wall` and slang on the engine's full build (`cpr_top`) and 12-lane build (`cpr_top_layout`), on the equalizer's (`cpr_eq_top`, `cpr_eq_top_layout`) and on the compensator's (`cpr_cd_top`, `cpr_cd_top_layout`), with the waivers in `lint/` |
+| `make elab` | synthesis reads the six builds and refuses latches, loops, undriven and multiply driven nets |
+| `make test` | the three blocks: model self-tests, unit testbenches, every top-level case under the simulator and the target checks (`make eq-test` and `make cd-test` run one block's alone) |
+| `make coverage` | the top-level cases of each block under Verilator from a random initial state, with line and branch coverage of `rtl/`, `rtl/eq/` and `rtl/cd/` against 90 percent |
+| `make formal` | SymbiYosys proofs of the engine's stream order (on the 12-lane top and a 4-lane skeleton), pilot judgement and ingress slots, of the equalizer's stream order and one update a window, and of the compensator's stream order and bank load, and a simulation of the same harnesses |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, `dv/eq/mutants.tsv` and `dv/cd/mutants.tsv` on copies of the RTL |
 
 The longer flows and a few extra checks are run by hand, outside CI:
 
@@ -106,6 +106,10 @@ The longer flows and a few extra checks are run by hand, outside CI:
 | `make eq-pnr` | synthesis and layout of the equalizer's 12-lane build at the slow and fast corners, with the same check of the flow's reports |
 | `make eq-equiv` | equivalence of the equalizer's 12-lane netlist (by default the one the router starts from, `EQ_EQUIV_NETLIST` for the routed one) to its RTL |
 | `make eq-gls` | six of the equalizer's 12-lane cases on the RTL and then on a 12-lane netlist (`EQ_GLS_NETLIST`), every flip-flop starting at X |
+| `make cd-synth` | synthesis of the compensator's full build at the slow corner, area per unit, slack per unit and twiddle products per transform |
+| `make cd-pnr` | synthesis and layout of the compensator's layout build (N = 32) at the slow and fast corners, with the same check of the flow's reports |
+| `make cd-equiv` | equivalence of the compensator's layout netlist (by default the one the router starts from, `CD_EQUIV_NETLIST` for the routed one) to its RTL |
+| `make cd-gls` | six of the compensator's layout-build cases on the RTL and then on a layout netlist (`CD_GLS_NETLIST`), every flip-flop starting at X |
 | `make format-check` | Verible formatting of `rtl/` and `dv/` |
 
 The tools behind each step and their versions are listed in [tools/README.rst](tools/README.rst).
