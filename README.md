@@ -82,7 +82,8 @@ the unit testbenches. Each check leaves its log under `build/results/`, and each
 time under `build/results/steps/`. A failing test listed in `dv/known_issues.txt`, `dv/eq/known_issues.txt`
 or `dv/cd/known_issues.txt` is reported but does not fail the run.
 
-XXXCI
+A clean clone of release 1.2 runs `.ci/run` with an empty HOME on 8 cores within the hour that CI allows
+for the three blocks.
 
 | Target | What it runs |
 | --- | --- |
@@ -328,7 +329,147 @@ this checks function and reset behaviour, not timing.
 - `soak_mixed` makes no row move. Its random tap writes do not leave a row far enough off centre, so moves
   meeting the rest of the traffic are covered only by the four `centring_*` cases and the model's tests.
 
-## Known issues
+## Dispersion compensator
+
+The second companion block is an overlap-save chromatic-dispersion compensator. It sits first in the
+subcarrier's chain, after the ADC and the subcarrier split, and removes the bulk dispersion of the fibre,
+which is the same for both polarizations. It is usable alone: its own top (`cpr_cd_top`, 96 samples a beat,
+and `cpr_cd_top_layout`, 24 samples), configuration struct, file list (`rtl/cd/cpr_cd.f`), APB4 registers
+(`sw/include/cpr_cd_regs.h`), tests and documents, and it shares only the generic leaf modules of `rtl/`
+(reset synchronizer, output buffer and sine table) with the other blocks. Each cycle it takes 96 X and 96 Y
+samples and hands 96 X and 96 Y samples on a fixed 17 cycles later. The design is described in
+`doc/cd/design.rst`, the ports and registers in `doc/cd/interface.rst`, the tests in `doc/cd/test_plan.rst`
+and the review findings in `doc/cd/design_review.rst`.
+
+```
+              +---------+   +--------+   +----------+   +---------+   +--------+
+   in beat -->| ingress |-->| FFT    |-->| multiply |-->| IFFT    |-->| output |--> out beat
+   96 X, 96 Y | history |   | X and Y|   | by H(k)  |   | 96 kept |   | round, |    96 X, 96 Y
+              +----+----+   +--------+   +----^-----+   +---------+   | buffer |
+                   |  APPLY tag rides the slot  |                     +--------+
+                   +----------------------------+ active bank loaded from the shadow bank
+   APB4 --> registers and monitors --> coefficients: shadow bank, chirp generator, APPLY, GENERATE
+```
+
+### Features
+
+- 96 X and 96 Y samples a beat in and out, 8-bit I and Q, valid and ready on both streams, fixed latency of
+  17 cycles, and a two-entry output buffer that stops the pipeline only when full.
+- Overlap-save with N = 128 point transforms and P = 32 samples of history from the previous accepted beat,
+  so that output sample n is the linear convolution of the input with the response's first 33 taps, delayed
+  by 16 samples.
+- Fully parallel radix-4 transforms with a last radix-2 layer and constant twiddles (204 non-trivial twiddle
+  products per transform), a fixed rounding schedule and word widths that hold every value for any 8-bit
+  input and any coefficient within range. Only the output saturates, and its saturated parts are counted.
+- Active and shadow banks of 128 complex 12-bit coefficients. APPLY copies the shadow bank into the active
+  bank at the pipeline slot it tags, beat or bubble, so every beat is filtered by one bank and the load does
+  not wait for traffic.
+- A chirp generator that writes the dispersion response exp(j 2π (a f^2 + b f)) under a band window with a
+  three-bin taper, one bin a cycle, with an exact phase recursion on 32-bit words. The chirp and the band
+  edge are registers, and ±5,000 ps/nm at 16 GBd is the specified range.
+- Indirect read and write of both banks with auto-increment, range checks on written coefficients, input
+  power per polarization over a window of 1 to 1,024 beats, a saturation counter, the accepted-beat count,
+  STATUS (busy, pending, started) and PSLVERR for every refused access.
+- A layout build (`cpr_cd_top_layout`, N = 32) from the same configuration struct.
+
+### Measured results
+
+Every figure below was measured on the RTL of release 1.2 by the make target named in its row.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Latency | fixed, at most 24 cycles | 17 cycles for every beat, checked by the testbench's slot model in every case under every sink | `make cd-test` |
+| Reset state | a pure delay of P/2 samples | output equals the input delayed by 16 samples within one LSB, bit-exact against the model (`reset_state_pure_delay`) | `make cd-test` |
+| Impulse response in the first and last lane at ±5,000 ps/nm (design review C1) | bit-exact, nothing outside the P + 1 taps | bit-exact against the model in X and Y. Outside the 33 taps the output reaches 3 LSB (first lane) and 4 LSB (last lane) of a 22 LSB peak, the leak of the band-limited chirp that the interface states (known issue) | `make cd-test` (`impulse_*`) |
+| Fixed point, input rms 1/8 and 1/4 of full scale, 0 and ±5,000 ps/nm | output error at least 30 dB below the signal | 33.57 to 33.80 dB at 1/8 and 39.46 to 39.81 dB at 1/4 over the ten target cases | `make cd-test` (`target_*`) |
+| Penalty, QPSK at Q = 9 dB and 16QAM at BER 2e-2, ±5,000 ps/nm, roll-off 0.1 and 0.2 | BER-derived Q within 0.2 dB of the ideal compensation | -0.019 to +0.029 dB (standard errors 0.004 to 0.014 dB), 1,200 beats a case | `make cd-test` (`target_*`) |
+| Gaps and stalls | identical output | three gap and stall patterns of one stimulus give identical output (`gap_stall_same_*`), and backpressure fills the buffer at every phase (`backpressure_every_phase*`, design review C3) | `make cd-test` |
+| APPLY with the input idle (design review C4) | PENDING clears after the stated cycles | PENDING read every two cycles falls exactly at the eighth advancing cycle, and the next beat uses the new bank (`apply_input_idle`) | `make cd-test` |
+| Mixed use, 30,000 beats | bit-exact against the model, no hang (cycle watchdog) | `soak_mixed` passes with random backpressure and gaps, 211 APPLY, 80 GENERATE, direct bank writes and reads, 177 refused accesses and six resets, its accesses completing in accept, stall and gap cycles | `make cd-test` |
+| Standard-cell area, full build | under 0.3 mm2 | 0.182 mm2 (spectral multiply 0.065, inverse transforms 0.029 each, forward transforms 0.023 each, output 0.005, registers 0.004, ingress 0.002, coefficients 0.002), 1.26 million cells and 139,410 flip-flops | `make cd-synth` |
+| Twiddle products | counted per transform | 204 non-trivial products in each of the four transforms, 52 of them multiples of exp(jπ/4), counted in the word-level design | `make cd-synth` |
+| Clock, full build, slow corner | 360 MHz | met in both views: +62.0 ps with the placement estimate of synthesis and +42.9 ps with ideal clocks and no buffer repair (the multiply's product stage) | `make cd-synth` |
+| Layout, N = 32, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 222,317 cells from synthesis and 254,653 after layout, 0.0348 mm2 at 54.2 percent utilization on a die of 257.6 µm square. All 308,463 nets routed with 0 DRC violations. WC setup +347.7 ps and hold +68.5 ps, BC setup +1092.0 ps and hold +29.1 ps. The run took 0.7 min of synthesis and 5.0 min of layout on 4 threads, with a peak of 3.4 GB in detailed routing | `make cd-pnr` |
+| Equivalence of the routed layout netlist | proved | proved equal to its RTL (the checker's exit 0) with the strict x rule in 3.5 minutes on 4 threads | `make cd-equiv` (`CD_EQUIV_NETLIST=build/cd/pnr/out/cpr_cd_top_layout.v CD_EQUIV_STAGES=build/cd/pnr/out/stages`) |
+| Gate-level simulation, N = 32 | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`reset_state_pure_delay`, `reset_mid_traffic`, `reset_under_backpressure`, `register_map`, `apply_with_beat`, `gap_stall_same_a`) pass on the RTL and on the routed netlist of the layout above (254,653 cells), every flip-flop starting at X. A monitor bound to the top checks that `in_ready_o`, `out_valid_o`, PREADY, PSLVERR at the end of an access, PRDATA at the end of a read and every sample of a valid output beat are known once reset is released. 16 of 16 checks passed in 16 s | `make cd-gls` (`CD_GLS_NETLIST=build/cd/pnr/out/cpr_cd_top_layout.v`) |
+| Line and branch coverage of `rtl/cd`, cover points | 90 percent each, every cover point | 91.1 percent of lines (484 of 531) and 92.3 percent of branches (179 of 194), no exclusions, 47 of 47 cover points. Most missed lines are the bodies of constant functions (the transforms' index maps and schedule, the multiply's digit tables), which run only at elaboration | `make coverage` |
+| Formal proofs | stream order with nothing lost or duplicated, the bank load at the tagged slot | unbounded: stream order, latency and the buffer's stall rule on a skeleton with the real ingress, stall register and output unit and a delay line for the transforms; the reset release, stall and delivery rules at the ports of the layout top; APPLY, PENDING, BUSY, the refusals, the shadow bank held while PENDING and the load at the sixth advancing cycle on the layout top, with APB accesses chosen by the solver (bank contents followed for bins 0, 21 and 31). Bounded to 21 cycles on the layout top, which covers reset, the latency of 13, both buffer entries and three cycles more: beats of constant value pass the real transforms in order and in place | `make formal` |
+| Mutants | every deliberate test bug caught, at most two waived | 30 rows across the six units, 18 of them in control logic, 29 caught by the unit testbenches, 1 waived as equivalent (`cd_fft.1.4`, reason in the table) | `make mutants` |
+
+Per unit, `make cd-synth` gives the following area and worst slack. The run took 95 s on 4 threads and
+2.5 GB.
+
+| Unit | Area (mm2) | Placement estimate | Ideal clocks, no buffer repair |
+| --- | --- | --- | --- |
+| spectral multiply | 0.065 | not among the paths listed | +42.9 ps (the product stage, from the active bank) |
+| inverse transforms, each | 0.029 | -28.4 ps on the output register to the module's port (see known issues) | +79.7 ps (the first twiddle stage) |
+| forward transforms, each | 0.023 | -15.6 ps on the output register to the module's port (see known issues) | +136.6 ps |
+| output | 0.005 | not among the paths listed | +515.6 ps |
+| registers and monitors | 0.004 | +630.0 ps | +343.8 ps |
+| ingress | 0.002 | not among the paths listed | +805.2 ps |
+| coefficients | 0.002 | not among the paths listed | +59.2 ps (the generator's weight product) |
+
+The whole build meets the placement estimate by +62.0 ps. The estimate report lists only the latest paths of
+each kind, so a unit without a listed path has no figure in that view.
+
+Two attempts closed the clock in this release. The multiply first missed by 350 ps with ideal clocks, because
+synthesis built multiples of each coefficient that drive 20 to 50 loads. Its first stage now registers the
+radix-4 digits of each spectrum part, and its second stage forms the partial products from the bank by hand,
+at a cost of 0.013 mm2. The inverse transforms then missed by 120.9 ps in their first twiddle stage. Their
+general twiddles now use three constant products, with the sum of the data's parts registered in the
+butterfly stage, at a cost of 0.008 mm2. The multiply's margin moved from +7.3 to -30.4 and then +42.9 ps
+across runs that changed only the transforms, so its figure depends on the rest of the build.
+
+### Layout of the compensator
+
+The compensator's layout build (`cpr_cd_top_layout`, 24 samples a beat, N = 32 and P = 8) goes through the same
+flow as the other blocks. `make cd-pnr` synthesizes it as a whole, with no module kept apart, and places and
+routes it with the stock OpenROAD flow for ASAP7 at the slow (WC) and fast (BC) corners. The constraints are
+those of `make cd-synth` (`syn/cd/cpr_cd.sdc`), which give every port a minimum and a maximum delay and time
+the reset only after its synchronizer. The flow's settings are in `syn/cd/layout/config.mk`, with the core
+sized for 50 percent utilization before repair and a placement density of 0.60. `make cd-pnr` fails unless
+every net is routed, the router leaves no DRC violation, and setup and hold are met at both corners at
+360 MHz. Its summary and the routed netlist, constraints, parasitics, reports and synthesis stages are left in
+`build/cd/pnr/out`.
+
+`make cd-equiv` checks a layout netlist against its RTL, by default the netlist the router starts from. The
+routed one is checked with
+
+```
+make cd-equiv CD_EQUIV_NETLIST=build/cd/pnr/out/cpr_cd_top_layout.v CD_EQUIV_STAGES=build/cd/pnr/out/stages
+```
+
+Only a proof passes, and a run that ends without an answer fails. `make cd-gls` writes six of the model's
+cases for the layout build and runs them on the RTL and then on a netlist (`CD_GLS_NETLIST` names the routed
+one), every flip-flop of the netlist starting at X, with the monitor of `dv/cd/gls/` bound to the top.
+
+### Known issues of the compensator
+
+- The response of the generated bank does not fit inside P + 1 taps at the range edges. A band-limited chirp
+  rings beyond its group-delay span, and at ±5,000 ps/nm 1.55 percent of the response's energy (E = 39)
+  lies beyond tap 32, which wraps onto earlier samples of the same beat. In the impulse cases the output
+  outside the 33 taps reaches 3 LSB for an impulse in the first lane and 4 LSB in the last lane, against the
+  1 LSB of rounding that a response inside the taps would leave, so the eight `cd_model/impulse_*/*_taps`
+  checks fail (listed in `dv/cd/known_issues.txt`). Tapers of 3 to 11 bins leave 1.3 to 1.5 percent, and a
+  response cut to 33 taps raises the error against the ideal compensation from -36 to -27 dB. The penalty
+  cases, which count the leak, stay within 0.03 dB of the ideal compensation.
+- In the placement estimate of `make cd-synth`, the module sections of the transforms list -28.4 ps
+  (inverse) and -15.6 ps (forward) on paths from an output register straight to the module's port, judged
+  against the port budget that synthesis gives a module built apart. At the top the same registers feed the
+  output unit's rounding stage and the multiply's first register directly, and the whole build meets the
+  estimate by +62.0 ps.
+- The multiply's ideal-clock margin (+42.9 ps) is small and has moved by up to 73 ps between runs that did
+  not change the multiply.
+- As in the other blocks' checks, the equivalence check runs with the glitch rule off, so glitches on the
+  clock and reset nets are not checked, and gate-level simulation uses cell models without delays.
+- No top-level case holds an APB access through a reset, because the stimulus format has no line for it, so
+  the interface's rule that such an access completes in the first cycle after reset is not checked at the
+  top. The testbench counts a saturated output part as a part at -128 or 127, and a
+  refusal that only BUSY or PENDING explains by elimination. The 2^32 wrap of `BEAT_COUNT` is not reached by
+  any test, and `SAT_COUNT`'s saturation is reached only in the register unit's testbench, which starts the
+  counter near its end.
+
+## Known issues of the engine
 
 - With ideal clocks and no buffer repair, the 48-lane netlist of `make synth` misses 360 MHz in the filter
   (-270 ps), the unwrap CORDIC (-53 ps) and modulation removal (-43 ps). The best filter figure, after two
