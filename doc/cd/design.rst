@@ -189,14 +189,15 @@ Spectral multiply
 ~~~~~~~~~~~~~~~~~
 
 ``cpr_cd_mult`` holds the active bank in flip-flops, read in full each cycle. Its first stage recodes each
-spectrum part into radix-4 digits (-2 to 2, each held as a sign, a one and a two select), 8 digits for the full
-build's 16-bit parts and 7 for the layout build's 14-bit parts. The second stage forms the partial products of the digits with the bank by hand, each a
-select of 0, H or 2H that is inverted for a negative digit, and sums them with the rounding constant in one
-tree per part. The recoding does not depend on the bank, so it can sit ahead of the load. The products are
-formed in the second stage because the active bank is loaded from the shadow bank at the advancing edge at
-which the tagged slot enters the first stage. The slot ahead of it leaves the first stage at the same edge,
-with its products formed from the old bank, and the tagged slot's products are formed one cycle later from the
-new one. The unit reports the load to the coefficient unit, which clears PENDING.
+spectrum part into radix-4 digits (-2 to 2, each held as a sign, a one and a two select), 8 digits for the
+full build's 16-bit parts and 7 for the layout build's 14-bit parts. The second stage forms the partial
+products of the digits with the bank by hand, each a select of 0, H or 2H that is inverted for a negative
+digit, and sums them with the rounding constant in one tree per part. The recoding does not depend on the
+bank, so it can sit ahead of the load. The products are formed in the second stage because the active bank is
+loaded from the shadow bank at the advancing edge at which the tagged slot enters the first stage. The slot
+ahead of it leaves the first stage at the same edge, with its products formed from the old bank, and the
+tagged slot's products are formed one cycle later from the new one. The unit reports the load to the
+coefficient unit, which clears PENDING.
 
 We form the partial products by hand because, with the multiplies written as products, synthesis derived
 its multiples from the bank in the second stage. Each of those nets drove 20 to 50 loads, and the stage missed
@@ -230,7 +231,7 @@ the acceptance cycle.
 Area
 ----
 
-The estimate for the full build, before synthesis, is about 0.2 mm2 of standard cells against the limit of
-0.3 mm2. The four transforms take about half of it and the 256 general complex multiplies of the spectral
-multiply about a third. The pipeline holds about 140,000 flip-flops, most of them in the transform stages,
-and the two banks add 6,144. ``make cd-synth`` reports the area per unit and the twiddle count.
+The full build comes to 0.182 mm2 of standard cells in ``make cd-synth``, against the limit of 0.3 mm2. The
+four transforms take 0.103 mm2 and the 256 general complex multiplies of the spectral multiply 0.065 mm2. The
+pipeline holds about 140,000 flip-flops, most of them in the transform stages, and the two banks add 6,144.
+The report gives the area per unit and the twiddle count.
