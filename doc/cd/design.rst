@@ -177,9 +177,9 @@ exp(jπ/4).
 A general twiddle (c + js) takes three constant products instead of four. The butterfly stage also registers
 the sum x + y of each output x + jy that meets a general twiddle. The twiddle stage then forms the real part
 as c (x + y) - (c + s) y and the imaginary part as c (x + y) + (s - c) x. Where s has fewer signed digits than
-c, s (x + y) is shared instead. The result is exact, so the transform is bit for bit the same. With four products each butterfly bit fed two of
-them, and the twiddle stage of the inverse transform missed the clock with ideal clocks and no buffer repair.
-The sums add about 2,300 flip-flops per transform in the full build.
+c, s (x + y) is shared instead. The result is exact, so the transform is bit for bit the same. With four
+products each butterfly bit fed two of them, and the twiddle stage of the inverse transform missed the clock
+with ideal clocks and no buffer repair. The sums add about 2,300 flip-flops per transform in the full build.
 
 The inverse transform of the full build keeps bins 32 to 127. Its radix-2 layer and output registers are built
 only for those bins, which saves 32 of the 128 radix-2 adds (8 of 32 in the layout build). The twiddle layer
