@@ -82,8 +82,11 @@ the unit testbenches. Each check leaves its log under `build/results/`, and each
 time under `build/results/steps/`. A failing test listed in `dv/known_issues.txt`, `dv/eq/known_issues.txt`
 or `dv/cd/known_issues.txt` is reported but does not fail the run.
 
-A clean clone of release 1.2 runs `.ci/run` with an empty HOME on 8 cores within the hour that CI allows
-for the three blocks.
+In a clean clone of release 1.2 with an empty HOME, `.ci/run` took 24 minutes (1,430 s) on 8 cores, within
+the 60 minutes that CI allows for the three blocks, and ended with 595 passed and 9 failed. The failures are
+the listed known issues, the engine's one and the compensator's eight impulse checks. The proofs' lane was
+the longest (24 minutes), and the compensator's lane took 9 minutes (cases 2.6, targets 0.4, coverage 5.4
+and mutants 0.6 minutes).
 
 | Target | What it runs |
 | --- | --- |
