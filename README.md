@@ -359,8 +359,8 @@ and the review findings in `doc/cd/design_review.rst`.
 - 96 X and 96 Y samples a beat in and out, 8-bit I and Q, valid and ready on both streams, fixed latency of
   17 cycles, and a two-entry output buffer that stops the pipeline only when full.
 - Overlap-save with N = 128 point transforms and P = 32 samples of history from the previous accepted beat,
-  so that output sample n is the linear convolution of the input with the response's first 33 taps, delayed
-  by 16 samples.
+  so that the input is filtered by the first 33 taps of the response, which the coefficients centre 16
+  samples late. Taps beyond the 33rd wrap within the beat (see the known issues).
 - Fully parallel radix-4 transforms with a last radix-2 layer and constant twiddles (204 non-trivial twiddle
   products per transform), a fixed rounding schedule and word widths that hold every value for any 8-bit
   input and any coefficient within range. Only the output saturates, and its saturated parts are counted.
