@@ -112,7 +112,7 @@ Latency and stalls
 
 The engine is one pipeline that advances as a whole, and a cycle without an accepted beat sends a bubble down
 it. A beat accepted in cycle t is presented on ``out_valid_o`` in cycle t + L, counting only cycles in which
-the pipeline advanced. L = 38 is the fixed latency of this build (``cpr_pkg::Latency``, within the
+the pipeline advanced. L is fixed, and L = 38 in both builds (``cpr_pkg::Latency``, within the
 specification's limit of 40).
 
 The output stage is a two-entry buffer. The pipeline stops in a cycle exactly when the buffer held two beats
@@ -336,6 +336,13 @@ Register        Bits  Field      Reset Description
 ``MSPE_WINDOW`` 3:0   W          8     the window holds 2^W judged pilots
 =============== ===== ========== ===== ===============================================================
 
+The reset values of ``U_SHIFT`` and ``SIGNAL`` are meant for QPSK at 45 LSB per axis, where the joint term of
+a lane is 500. 16QAM at 15 and 45 LSB per axis, the levels that the reset ring thresholds are made for (see
+the design document, section "16QAM modulation removal"), needs ``U_SHIFT`` = 2 and can keep ``SIGNAL`` at 16.
+A lane with two outer symbols then has the same joint term of 500. With the reset U shift the joint terms of
+16QAM are only a few LSB, so no beat reaches the signal threshold, no pilot is judged and the quadrant is
+never resolved.
+
 Software computes β from linewidth and SNR with eq. (12) of Taylor, "Phase Estimation Methods for Optical
 Coherent Detection Using Digital Signal Processing" (J. Lightwave Technol., 2009), and clamps it to at most
 255/256 so that the filter state does not saturate.
@@ -380,6 +387,8 @@ two groups:
 An APPLY written in cycle t is seen by beats accepted from cycle t + 1 on. While the engine is synchronized,
 the first such beat that carries a frame start is *tagged* with the switch. While it is unsynchronized, the
 first such beat is tagged whether or not it carries a frame start, and both groups switch at its lane 0.
+The state before the beat decides. A beat that carries the first frame start after reset or after a restart
+is therefore tagged as for an unsynchronized engine, and both groups switch at its lane 0.
 
 Take, for example, a synchronized engine with a frame start in lane 20 of the first beat after the APPLY. The
 symbol settings hold from lane 20 of that beat, and the estimator settings from lane 0 of the next accepted
@@ -431,6 +440,7 @@ write to ``CTRL`` with both APPLY and CANCEL             taken as CANCEL alone
 write to ``CTRL`` with RESTART and APPLY or CANCEL       each acts as if written alone, so RESTART and
                                                          CLEAR act even when a refused CANCEL answers
                                                          ``PSLVERR``
+RESTART in the cycle in which a pending one tags a beat  no effect, OKAY
 CLEAR in the same cycle as a counted beat                the counters and window read 0 afterwards
 write to ``MSPE_WINDOW`` in the cycle a beat is counted  the beat counts in the old window with the old W
 write to ``MSPE_WINDOW`` with every strobe low           the window in progress still restarts

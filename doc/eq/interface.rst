@@ -101,22 +101,25 @@ beat of the one before. The length of a window is the G in effect at its first b
 Settings
 ~~~~~~~~
 
-The settings are the fields of ``CTRL``, ``R2``, ``DD_LEVEL``, ``STEP``, ``WINDOW``, ``TRACK``, ``RING``,
-``LOS``, ``FLOOR``, ``RHO`` and ``CENTRE``. A window works under the register values as they stand when its
-first beat is accepted, and a write that completes in the cycle of that acceptance counts as made before it.
-While no beat has been accepted since reset, a write takes effect at once. All beats of a window therefore pass
-through the filters, the tracker, the error and the correlator under one set of settings.
+The settings are the fields of ``CTRL``, ``R2``, ``DD_LEVEL``, ``STEP``, ``WINDOW``, ``TRACK``,
+``TRACK_THRESHOLD``, ``RING``, ``LOS``, ``FLOOR``, ``RHO`` and ``CENTRE``. A window works under the register
+values as they stand when its first beat is accepted, and a write that completes in the cycle of that
+acceptance counts as made before it. While no beat has been accepted since reset, a write takes effect at
+once. All beats of a window therefore pass through the filters, the tracker, the error and the correlator
+under one set of settings.
 
 Modes
 ~~~~~
 
 ``CTRL.MODE`` selects the error. In CMA every window uses the CMA error, in DD the DD error. In AUTO the
-first ``WINDOW.AUTO`` windows that are not frozen use CMA and the rest DD. The count starts again from zero
-at a window that starts in AUTO after a window that did not, and at the first window that starts after a
-restart event. A restart event is a ``COMMAND.TAP_RESET`` write, or the report beat of a window that reloaded
-the centre spike, reinitialized the Y row or was a loss of signal. The report beat of window j falls inside
-window j + 1, so such a window restarts the count from window j + 2 on, whatever the gaps. The tracker runs
-in all modes, so that it has settled when DD starts.
+windows that are not frozen are counted. The first ``WINDOW.AUTO`` of them use CMA and the others DD. A
+frozen window does not advance the count, and it uses CMA while fewer than ``WINDOW.AUTO`` windows have been
+counted and DD after. The count starts again from zero at a window that starts in AUTO after a window that
+did not, and at the first window that starts after a restart event. A restart event is a
+``COMMAND.TAP_RESET`` write, or the report beat of a window that reloaded the centre spike, reinitialized
+the Y row or was a loss of signal. The report beat of window j falls inside window j + 1, so such a window
+restarts the count from window j + 2 on, whatever the gaps. The tracker runs in all modes, so that it has
+settled when DD starts.
 
 ``CTRL.FREEZE`` holds the taps. A frozen window forms no update, its gradient is discarded and it starts no
 pending span, while its monitors are reported as usual.
@@ -154,7 +157,8 @@ nothing.
 
 ``COMMAND.TAP_RESET`` loads the centre spike. Outside a pending span it loads the accumulators at once.
 Inside one it replaces the pending update, so that the spike lands at the report beat and no update formed
-from the old taps loads over it.
+from the old taps loads over it. It replaces only the taps of the update. The window's loss of signal,
+reload, reinitialization and move are still reported and counted at its report beat.
 
 Row centring
 ~~~~~~~~~~~~
