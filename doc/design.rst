@@ -41,6 +41,12 @@ sideband (``info_t``) through its own stages and keeps its own copy of the setti
 a tagged beat reaches it. The symbol delay line carries the frequency-derotated symbols beside the estimator,
 with one tap for the pilot judgement in unwrap and one for the final derotation.
 
+The control registers are cleared by the synchronized copy of ``rst_ni``. ``rst_ni`` itself also gates
+``in_ready_o``, ``out_valid_o``, the APB outputs and the flags of the output beat at the top, so that an
+assertion in step with the clock reaches the ports through a few gates that the constraints time against the
+output delays, whatever the depth of the reset tree. The clears behind the gates change later in the same
+cycle, untimed, and are not seen at the ports.
+
 Arithmetic
 ----------
 

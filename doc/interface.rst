@@ -101,7 +101,8 @@ A beat is accepted in a cycle where ``in_valid_i`` and ``in_ready_o`` are both h
 where ``out_valid_o`` and ``out_ready_i`` are both high. The usual valid and ready rules hold on both sides,
 with one relaxation at the input. Once ``in_valid_i`` is high it may fall again without a transfer, because
 the engine does not depend on it staying high. ``out_valid_o`` stays high and ``out_beat_o`` stable until the
-beat is delivered. The demapper may hold ``out_ready_i`` low until it sees ``out_valid_o``.
+beat is delivered or ``rst_ni`` falls, which takes the beat back. The demapper may hold ``out_ready_i`` low
+until it sees ``out_valid_o``.
 
 Symbols are numbered in the order they were accepted. Cycles without an accepted beat carry no symbol, so the
 phase estimate, the frequency accumulator, the cycle count, the slip quadrants and the pilot counter advance
@@ -450,12 +451,22 @@ APPLY, and no frame start ever follows                   stays pending, CANCEL w
 Reset
 -----
 
-``rst_ni`` resets every control register asynchronously, and its release is synchronized inside the engine
-with two flip-flops. While the engine is in reset ``in_ready_o``, ``out_valid_o`` and ``PREADY`` are low, and
-no transfer is accepted. ``in_ready_o`` and ``PREADY`` go high after the third rising edge of ``clk_i`` that
-follows the rise of ``rst_ni``, and a beat or an APB access presented in that first cycle is accepted. An APB
+``rst_ni`` resets every control register asynchronously, and its release is synchronized inside the engine with
+two flip-flops. While the engine is in reset ``in_ready_o``, ``out_valid_o`` and ``PREADY`` are low, and no
+transfer is accepted. ``in_ready_o`` and ``PREADY`` go high after the third rising edge of ``clk_i`` that
+follows the rise of ``rst_ni`` (the second or the fourth when the rise comes within the synchronizer's removal
+or recovery window of an edge), and a beat or an APB access presented in that first cycle is accepted. An APB
 access that is under way while the engine is in reset is held by the low ``PREADY`` and completes in that
 first cycle.
+
+While the neighbours run, ``rst_ni`` must be asserted synchronously to ``clk_i``. It falls between 56 ps and
+555 ps after a rising edge of ``clk_i`` (0.02 and 0.2 of the period at 360 MHz) and stays low across at least
+the next rising edge. ``rst_ni`` clears ``in_ready_o``, ``out_valid_o``, the APB outputs and the flags of
+``out_beat_o`` through gates within the same cycle, so the neighbours see them low at the next edge and no
+transfer is made into logic that is in reset. A beat or an APB access completed at the edge before the fall
+counts as made before the reset. The release may come at any time after that edge, because it reaches the
+logic only through the synchronizer. While the neighbours are themselves held in reset, as at power-up,
+``rst_ni`` may fall at any time.
 
 A reset loses the beats in flight and returns every register and setting to its reset value. The engine is
 then unsynchronized (see "Pilots and frames"). The datapath registers are not reset, and they carry no state

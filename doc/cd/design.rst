@@ -24,6 +24,12 @@ buffer once per unit. The pipeline and ``in_ready_o`` then stop together one cyc
 the second buffer entry takes the beat that was already on its way. Each unit carries the slot's sideband
 (``info_t``: valid and the APPLY tag) in reset flip-flops next to its data registers, which are not reset.
 
+The control registers are cleared by the synchronized copy of ``rst_ni``. ``rst_ni`` itself also gates
+``in_ready_o``, ``out_valid_o`` and the APB outputs at the top, so that an assertion in step with the clock
+reaches the ports through a few gates that the constraints time against the output delays, whatever the depth
+of the reset tree. The clears behind the gates change later in the same cycle, untimed, and are not seen at
+the ports.
+
 Pipeline
 --------
 

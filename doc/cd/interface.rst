@@ -82,8 +82,8 @@ Stream protocol
 
 A beat is accepted in a cycle where ``in_valid_i`` and ``in_ready_o`` are both high, and delivered in a cycle
 where ``out_valid_o`` and ``out_ready_i`` are both high. ``in_valid_i`` may fall again without a transfer.
-``out_valid_o`` stays high and ``out_beat_o`` stable until the beat is delivered. The downstream block may
-hold ``out_ready_i`` low until it sees ``out_valid_o``.
+``out_valid_o`` stays high and ``out_beat_o`` stable until the beat is delivered or ``rst_ni`` falls, which
+takes the beat back. The downstream block may hold ``out_ready_i`` low until it sees ``out_valid_o``.
 
 The compensator is one pipeline that advances as a whole. In an *advancing cycle* all stages move one slot on,
 and a cycle without an accepted beat sends a bubble. ``in_ready_o`` is high in the advancing cycles and only
@@ -329,12 +329,21 @@ and 0.2, and ``CHIRP`` and ``EDGE`` set as in "Chirp and band window".
 Reset
 -----
 
-``rst_ni`` resets all control registers asynchronously, and its release is synchronized inside the
-compensator with two flip-flops. While the compensator is in reset ``in_ready_o``, ``out_valid_o`` and
-``PREADY`` are low, and no transfer is accepted. ``in_ready_o`` and ``PREADY`` go high after the third rising
-edge of ``clk_i`` that follows the rise of ``rst_ni``, and a beat or an APB access presented in that first
-cycle is accepted. An APB access under way while the compensator is in reset is held by the low ``PREADY``
-and completes in that first cycle.
+``rst_ni`` resets all control registers asynchronously, and its release is synchronized inside the compensator
+with two flip-flops. While the compensator is in reset ``in_ready_o``, ``out_valid_o`` and ``PREADY`` are low,
+and no transfer is accepted. ``in_ready_o`` and ``PREADY`` go high after the third rising edge of ``clk_i``
+that follows the rise of ``rst_ni`` (the second or the fourth when the rise comes within the synchronizer's
+removal or recovery window of an edge), and a beat or an APB access presented in that first cycle is accepted.
+An APB access under way while the compensator is in reset is held by the low ``PREADY`` and completes in that
+first cycle.
+
+While the neighbours run, ``rst_ni`` must be asserted synchronously to ``clk_i``. It falls between 56 ps and
+555 ps after a rising edge of ``clk_i`` (0.02 and 0.2 of the period at 360 MHz) and stays low across at least
+the next rising edge. ``rst_ni`` clears ``in_ready_o``, ``out_valid_o`` and the APB outputs through gates
+within the same cycle, so the neighbours see them low at the next edge and no transfer is made into logic that
+is in reset. A beat or an APB access completed at the edge before the fall counts as made before the reset.
+The release may come at any time after that edge, because it reaches the logic only through the synchronizer.
+While the neighbours are themselves held in reset, as at power-up, ``rst_ni`` may fall at any time.
 
 A reset loses the beats in flight and a running generation, returns all registers, counters and both banks to
 their reset values (the pure delay) and clears the history, so the first beat after reset sees P zero samples

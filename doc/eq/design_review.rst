@@ -302,3 +302,79 @@ and D_c are unchanged, a spike at positions 2 to 8 reads its own position and at
 row without smoothed energy never causes a move, the Y test's margin at the nominal gain, the X test's
 hysteresis after a move, and the figures given for the kernel (40 percent of the band outside the signal at
 a roll-off of 0.2, 1.4 percent of the power kept at the band edge).
+
+Reset assertion review
+----------------------
+
+The neighbours of the equalizer run on the same clock and are not reset with it, but the assertion of
+``rst_ni`` reached the ports through the synchronizer and the reset tree at any point of the cycle, untimed.
+The mend (assertion in step with the clock, ports gated by ``rst_ni``, release through the synchronizer) was
+reviewed twice by reviewers who had only the requirements, the interfaces and the changed design, the second
+time after the gating replaced a check through the clear arcs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - With the assertion timed through the flip-flops' clear arcs, PRDATA and PSLVERR carried the check,
+       although the APB master reads them only with PREADY high. The routed compensator met it by 11.7 ps, and
+       its placed netlist missed it by 270 ps.
+     - medium
+     - ``rst_ni`` gates the APB outputs, ``in_ready_o`` and ``out_valid_o`` directly (entry 2).
+     - The reset rows of the layout check (``make eq-pnr``).
+   * - 2
+     - No step of the layout flow times the clear arcs, so the reset tree (about 835 ps through 11 buffer
+       levels in the compensator) was sized for slope only, and the margin at the ports was whatever the layout
+       gave.
+     - medium
+     - The top gates the handshake and APB outputs with ``rst_ni`` itself, so the assertion reaches them
+       through a few gates on an ordinary timed path that every step of the flow sees. The constraints false-
+       path only the release.
+     - The reset rows of the layout check (``make eq-pnr``).
+   * - 3
+     - The rule set no minimum low time. A pulse that ends before the next edge can clear the synchronizer
+       partly while the neighbours see the ports high again at that edge.
+     - medium
+     - ``rst_ni`` stays low across at least the next rising edge (interface, section "Reset").
+     - None possible in simulation, which has no delays. The interface states it.
+   * - 4
+     - No top-level case offered a beat or an APB access across the fall. The stream source lowered
+       ``in_valid_i`` with ``rst_ni`` and the APB master was idle.
+     - low
+     - A reset line can hold the next beat offered across the fall and an access in its access phase, which the
+       low PREADY holds until the first cycle after the release.
+     - ``reset_fall_mid_transfer``, with cover points for a beat and for a read and a write offered at the
+       first edge after the fall.
+   * - 5
+     - A beat waiting in the output buffer with ``out_ready_i`` low disappears at the edge after the fall,
+       although the stream rules said that ``out_valid_o`` stays high until the beat is delivered.
+     - medium
+     - The stream rules say that a fall of ``rst_ni`` takes the waiting beat back.
+     - The interface, and the testbench's port rules, which stop at reset.
+   * - 6
+     - The first form of the layout check took one worst slack from ``rst_ni`` to all outputs, so a single
+       output left ungated would still pass.
+     - medium
+     - The check finds through the clear arcs every output that the clears behind the gates can change, and
+       fails on any of them without a timed path from ``rst_ni``.
+     - ``make eq-pnr``, and a static timing run of the synthesized compensator without the gates, which lists
+       36 such outputs.
+   * - 7
+     - A release just after an edge, inside the synchronizer's removal window, can be taken one edge early, and
+       the interface gave only the third edge or later.
+     - low
+     - The interface gives the second to the fourth edge.
+     - None possible in simulation.
+
+The reviewers found sound: no gated output can pulse at the release, because every value behind the gates is
+already 0 while the internal reset is low; the data fields of the output beat come from registers without
+reset and do not change at the fall; an access completed at the edge before the fall counts as made before the
+reset, and one still waiting is held by the low PREADY; synthesis cannot remove the gates, because ``rst_ni``
+is a primary input; the formal harnesses and the port assertions of the testbenches stay true; and the budget
+of 555 ps in, a few gates and 555 ps out leaves about 1.4 ns at the slow corner.

@@ -71,8 +71,8 @@ Stream protocol
 
 A beat is accepted in a cycle where ``in_valid_i`` and ``in_ready_o`` are both high, and delivered in a cycle
 where ``out_valid_o`` and ``out_ready_i`` are both high. ``in_valid_i`` may fall again without a transfer.
-``out_valid_o`` stays high and ``out_beat_o`` stable until the beat is delivered. The downstream block may
-hold ``out_ready_i`` low until it sees ``out_valid_o``.
+``out_valid_o`` stays high and ``out_beat_o`` stable until the beat is delivered or ``rst_ni`` falls, which
+takes the beat back. The downstream block may hold ``out_ready_i`` low until it sees ``out_valid_o``.
 
 Every recursion of the equalizer (the taps, the frequency smoother, the phase accumulator, the window
 counters and the monitors) advances only on accepted beats and is defined in beats. The output is therefore a
@@ -336,12 +336,21 @@ not cleared by ``CLEAR``. ``COMMAND`` bits are actions, so a write with both bit
 Reset
 -----
 
-``rst_ni`` resets every control register asynchronously, and its release is synchronized inside the
-equalizer with two flip-flops. While the equalizer is in reset ``in_ready_o``, ``out_valid_o`` and
-``PREADY`` are low, and no transfer is accepted. ``in_ready_o`` and ``PREADY`` go high after the third rising
-edge of ``clk_i`` that follows the rise of ``rst_ni``, and a beat or an APB access presented in that first
-cycle is accepted. An APB access under way while the equalizer is in reset is held by the low ``PREADY`` and
-completes in that first cycle.
+``rst_ni`` resets every control register asynchronously, and its release is synchronized inside the equalizer
+with two flip-flops. While the equalizer is in reset ``in_ready_o``, ``out_valid_o`` and ``PREADY`` are low,
+and no transfer is accepted. ``in_ready_o`` and ``PREADY`` go high after the third rising edge of ``clk_i``
+that follows the rise of ``rst_ni`` (the second or the fourth when the rise comes within the synchronizer's
+removal or recovery window of an edge), and a beat or an APB access presented in that first cycle is accepted.
+An APB access under way while the equalizer is in reset is held by the low ``PREADY`` and completes in that
+first cycle.
+
+While the neighbours run, ``rst_ni`` must be asserted synchronously to ``clk_i``. It falls between 56 ps and
+555 ps after a rising edge of ``clk_i`` (0.02 and 0.2 of the period at 360 MHz) and stays low across at least
+the next rising edge. ``rst_ni`` clears ``in_ready_o``, ``out_valid_o`` and the APB outputs through gates
+within the same cycle, so the neighbours see them low at the next edge and no transfer is made into logic that
+is in reset. A beat or an APB access completed at the edge before the fall counts as made before the reset.
+The release may come at any time after that edge, because it reaches the logic only through the synchronizer.
+While the neighbours are themselves held in reset, as at power-up, ``rst_ni`` may fall at any time.
 
 A reset loses the beats in flight, returns every register, setting, tap accumulator, estimate and counter to
 its reset value and clears the sample history. The datapath registers are not reset, and they carry no state
