@@ -55,6 +55,10 @@ module cpr_top #(
   } symbol_pair_t;
 
   logic rst_n;
+  logic in_ready;
+  logic out_valid;
+  apb_resp_t apb_resp;
+  out_beat_t out_beat;
 
   logic stall_request;
   logic [UnitCount-1:0] stall_q;
@@ -125,6 +129,25 @@ module cpr_top #(
       .rst_no(rst_n)
   );
 
+  // Port gating
+  // rst_ni also clears the handshake and APB outputs directly, so that its assertion reaches the ports on a
+  // short timed path instead of through the synchronizer and the reset tree, and the neighbours see the
+  // reset at the next clock edge.
+  assign in_ready_o  = in_ready && rst_ni;
+  assign out_valid_o = out_valid && rst_ni;
+  assign apb_resp_o  = rst_ni ? apb_resp : '0;
+
+  always_comb begin
+    out_beat_o = out_beat;
+    if (!rst_ni) begin
+      out_beat_o.slip = 1'b0;
+      out_beat_o.pilot_error_y = 1'b0;
+      out_beat_o.pilot_error_x = 1'b0;
+      out_beat_o.pilot_mask = '0;
+      out_beat_o.frame_start = '0;
+    end
+  end
+
   // Stall, one register per unit to keep each fanout tree short
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,7 +168,7 @@ module cpr_top #(
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .apb_req_i(apb_req_i),
-      .apb_resp_o(apb_resp_o),
+      .apb_resp_o(apb_resp),
       .settings_o(settings),
       .beta_o(beta),
       .apply_request_o(apply_request),
@@ -176,7 +199,7 @@ module cpr_top #(
       .rst_ni(rst_n),
       .advance_i(advance[UnitIngress]),
       .in_valid_i(in_valid_i),
-      .in_ready_o(in_ready_o),
+      .in_ready_o(in_ready),
       .in_beat_i(in_beat_i),
       .settings_i(settings),
       .apply_request_i(apply_request),
@@ -363,9 +386,9 @@ module cpr_top #(
       .slip_i(unwrap_slip),
       .pilot_error_x_i(unwrap_pilot_error_x),
       .pilot_error_y_i(unwrap_pilot_error_y),
-      .out_valid_o(out_valid_o),
+      .out_valid_o(out_valid),
       .out_ready_i(out_ready_i),
-      .out_beat_o(out_beat_o),
+      .out_beat_o(out_beat),
       .stall_request_o(stall_request),
       .apply_done_o(apply_done)
   );

@@ -46,6 +46,9 @@ module cpr_cd_top #(
   } unit_e;
 
   logic rst_n;
+  logic in_ready;
+  logic out_valid;
+  apb_resp_t apb_resp;
 
   logic stall_request;
   logic [UnitCount-1:0] stall_q;
@@ -96,6 +99,14 @@ module cpr_cd_top #(
       .rst_no(rst_n)
   );
 
+  // Port gating
+  // rst_ni also clears the handshake and APB outputs directly, so that its assertion reaches the ports on a
+  // short timed path instead of through the synchronizer and the reset tree, and the neighbours see the
+  // reset at the next clock edge.
+  assign in_ready_o  = in_ready && rst_ni;
+  assign out_valid_o = out_valid && rst_ni;
+  assign apb_resp_o  = rst_ni ? apb_resp : '0;
+
   // Stall, one register per unit to keep each fanout tree short
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,7 +128,7 @@ module cpr_cd_top #(
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .apb_req_i(apb_req_i),
-      .apb_resp_o(apb_resp_o),
+      .apb_resp_o(apb_resp),
       .settings_o(settings),
       .apply_o(apply),
       .generate_o(generate_start),
@@ -165,7 +176,7 @@ module cpr_cd_top #(
       .rst_ni(rst_n),
       .advance_i(advance[UnitIngress]),
       .in_valid_i(in_valid_i),
-      .in_ready_o(in_ready_o),
+      .in_ready_o(in_ready),
       .in_beat_i(in_beat_i),
       .apply_tag_i(apply_tag),
       .accept_o(accept),
@@ -263,7 +274,7 @@ module cpr_cd_top #(
       .info_i(time_info_x),
       .time_x_i(time_x),
       .time_y_i(time_y),
-      .out_valid_o(out_valid_o),
+      .out_valid_o(out_valid),
       .out_ready_i(out_ready_i),
       .out_beat_o(out_beat_o),
       .stall_request_o(stall_request),

@@ -46,6 +46,9 @@ module cpr_eq_top #(
   } unit_e;
 
   logic rst_n;
+  logic in_ready;
+  logic out_valid;
+  apb_resp_t apb_resp;
 
   logic stall_request;
   logic [UnitCount-1:0] stall_q;
@@ -101,6 +104,14 @@ module cpr_eq_top #(
       .rst_no(rst_n)
   );
 
+  // Port gating
+  // rst_ni also clears the handshake and APB outputs directly, so that its assertion reaches the ports on a
+  // short timed path instead of through the synchronizer and the reset tree, and the neighbours see the
+  // reset at the next clock edge.
+  assign in_ready_o  = in_ready && rst_ni;
+  assign out_valid_o = out_valid && rst_ni;
+  assign apb_resp_o  = rst_ni ? apb_resp : '0;
+
   // Stall, one register per unit to keep each fanout tree short
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,7 +132,7 @@ module cpr_eq_top #(
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .apb_req_i(apb_req_i),
-      .apb_resp_o(apb_resp_o),
+      .apb_resp_o(apb_resp),
       .settings_o(settings),
       .tap_reset_o(tap_reset),
       .tap_index_o(tap_index),
@@ -146,7 +157,7 @@ module cpr_eq_top #(
       .rst_ni(rst_n),
       .advance_i(advance[UnitIngress]),
       .in_valid_i(in_valid_i),
-      .in_ready_o(in_ready_o),
+      .in_ready_o(in_ready),
       .in_beat_i(in_beat_i),
       .settings_i(settings),
       .auto_restart_i(auto_restart),
@@ -188,7 +199,7 @@ module cpr_eq_top #(
       .info_i(fir_info),
       .x_i(fir_x),
       .y_i(fir_y),
-      .out_valid_o(out_valid_o),
+      .out_valid_o(out_valid),
       .out_ready_i(out_ready_i),
       .out_beat_o(out_beat_o),
       .stall_request_o(stall_request)
