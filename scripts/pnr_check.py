@@ -42,6 +42,13 @@ def layout_figures(flow, corners):
         for check in ("setup", "hold"):
             pattern = rf"^{check}_slack_ps {corner} (-?[0-9.]+)$"
             figures[(check, corner)] = float(figure(text, pattern, path))
+            pattern = rf"^reset_{check}_slack_ps {corner} (-?[0-9.]+)$"
+            figures[("reset_" + check, corner)] = float(figure(text, pattern, path))
+    figures["reset_gated_ports"] = int(figure(text, r"^reset_gated_ports (\d+)$", path))
+    ungated = figure(text, r"^reset_ungated_ports (\d+.*)$", path).split()
+    if int(ungated[0]) != len(ungated) - 1:
+        raise ReportError(f"{path}: reset_ungated_ports gives {ungated[0]} ports and lists {len(ungated) - 1}")
+    figures["reset_ungated_ports"] = ungated[1:]
     return figures
 
 
@@ -128,6 +135,10 @@ def main():
         failures.append(f"{layout['unrouted_nets']} nets unrouted")
     if violations:
         failures.append(f"{violations} router DRC violations")
+    if layout["reset_gated_ports"] == 0:
+        failures.append("no output has a timed path from the reset's assertion")
+    for port in layout["reset_ungated_ports"]:
+        failures.append(f"{port} changes with the reset's clears but has no timed path from rst_ni")
     # A missed check also names its worst endpoints and the units that hold them
     endpoints = None
     for corner in args.corners:
@@ -142,6 +153,9 @@ def main():
                         endpoints = {}
                 for endpoint, slack in endpoints.get((check, corner), []):
                     failures.append(f"{corner} {check} {slack:+.1f} ps in {unit_of(endpoint)} at {endpoint}")
+            if layout[("reset_" + check, corner)] < 0:
+                failures.append(f"{check} slack {layout[('reset_' + check, corner)]:+.1f} ps from the reset's "
+                                f"assertion to the outputs at {corner} (6_layout_reset.rpt)")
 
     frequency = 1.0e6 / args.period
     rows = [
@@ -156,6 +170,10 @@ def main():
     for corner in args.corners:
         rows.append((f"Worst setup slack, {corner}", f"{layout[('setup', corner)]:+.1f} ps"))
         rows.append((f"Worst hold slack, {corner}", f"{layout[('hold', corner)]:+.1f} ps"))
+        rows.append((f"Reset assertion to the outputs, setup and hold slack, {corner}",
+                     f"{layout[('reset_setup', corner)]:+.1f} ps, {layout[('reset_hold', corner)]:+.1f} ps"))
+    rows.append(("Outputs gated by the reset's assertion", f"{layout['reset_gated_ports']}, "
+                 f"{len(layout['reset_ungated_ports'])} changed by the clears without a timed path"))
     rows.append(("Run time", f"{synth_seconds / 60:.1f} min synthesis, {flow_seconds / 60:.1f} min layout"))
     rows.append(("Peak memory of a layout step", f"{memory_kb / 1024 ** 2:.1f} GB ({memory_step})"))
 

@@ -18,6 +18,8 @@ set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
-# We time only the synchronized copy of the reset, because the input is asserted asynchronously and released
-# through the synchronizer at the top.
-set_false_path -from [get_ports rst_ni]
+# Reset
+# The assertion of rst_ni comes within the input delays after a clock edge and clears the handshake and APB
+# outputs through gates, so it is timed to them against the output delays. Its release reaches the logic only
+# through the synchronizer and may come at any time.
+set_false_path -rise_from [get_ports rst_ni]

@@ -65,6 +65,57 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Assertion of the reset to the ports, which the figures above include. Every output that the clears behind
+# the gates can change, found through the flip-flops' clear arcs, must also have a timed path from rst_ni, so
+# that an output left ungated is caught. The arcs are left out of every other figure, because with them the
+# synchronizer's clock edge also starts paths through the clears that cannot occur.
+proc reset_ports {} {
+  set ports [dict create]
+  foreach path_end [find_timing_paths -from [get_ports rst_ni] -to [all_outputs] -path_delay min_max \
+      -group_path_count 100000 -endpoint_path_count 1] {
+    dict set ports [get_full_name [$path_end pin]] 1
+  }
+  return [lsort [dict keys $ports]]
+}
+set gated [reset_ports]
+set ::sta_preset_clear_arcs_enabled 1
+set cleared [reset_ports]
+set ::sta_preset_clear_arcs_enabled 0
+set ungated {}
+foreach port $cleared {
+  if {$port ni $gated} {
+    lappend ungated $port
+  }
+}
+lappend lines "reset_gated_ports [llength $gated]"
+lappend lines "reset_ungated_ports [llength $ungated] [join $ungated { }]"
+
+set reset_paths $::env(REPORTS_DIR)/6_layout_reset.rpt
+close [open $reset_paths w]
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {setup max hold min} {
+    sta::redirect_string_begin
+    report_checks -from [get_ports rst_ni] -to [all_outputs] -path_delay $min_max -corner $corner \
+      -format slack_only -digits 1
+    set text [sta::redirect_string_end]
+    set worst ""
+    foreach {- group slack} [regexp -all -inline -line {^(\S+)\s+(-?[0-9.]+)$} $text] {
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq ""} {
+      error "final_checks.tcl: no $check slack from rst_ni to the outputs at $corner in '$text'"
+    }
+    lappend lines "reset_${check}_slack_ps $corner $worst"
+    set channel [open $reset_paths a]
+    puts $channel "# $corner $check"
+    close $channel
+    report_checks -from [get_ports rst_ni] -to [all_outputs] -path_delay $min_max -corner $corner \
+      -group_path_count 3 -endpoint_path_count 1 -fields {slew cap fanout} -digits 1 >> $reset_paths
+  }
+}
+
 set channel [open $::env(REPORTS_DIR)/6_layout_check.rpt w]
 puts $channel [join $lines "\n"]
 close $channel
