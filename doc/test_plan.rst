@@ -26,6 +26,9 @@ reset_mid_traffic       Reset with beats in flight, and a beat and an APB access
                         cycle after reset.
 reset_frame_status      A STATUS read in the first cycle after reset while the first beat        always
                         carries a frame start, and SYNC after that beat.
+reset_held_transfers    Five resets in traffic with the next beat offered across the fall of     random
+                        ``rst_ni``, and a read, a write, a STATUS read and a RESTART in their
+                        access phase at the fall. Each is taken with the first beat after reset.
 restart_mid_traffic     RESTART with traffic, twice in a row, with and without ``KEEP_DELTA``,   always
                         together with an APPLY, and in the first cycle after a reset.
 all_zero                All-zero input for many beats.                                           always
@@ -82,6 +85,17 @@ CANCEL of any other APPLY still waiting. Six resets fall right after a beat with
 beat after each goes with one access in the first cycle out of reset, and then every setting is programmed
 again. The demapper is random throughout, so the model checks monitor, ``DELTA_NOW`` and ``STATUS`` reads
 only on the bits that it can predict without knowing the stalls.
+
+In ``reset_held_transfers`` each reset falls at the edge that accepts a beat, and the testbench keeps
+``in_valid`` high with the next beat for one to all edges of the reset. The definition gives that number or
+lets the model draw it from the case's seed. The testbench then lowers ``in_valid`` for the rest of the reset
+and offers the same beat again from the release on. The access that goes with that beat starts its setup phase
+half a cycle before the edge of the fall, once ``in_ready`` shows that the beat before is taken there, so that
+it is in its access phase when ``rst_ni`` falls. The testbench requires it to complete with as many wait
+states as reset cycles plus three, together with the first beat after reset, and the model then treats both as
+it treats the first beat and access after any reset. At every rising edge while ``rst_ni`` is low, the
+testbench checks that ``in_ready_o``, ``out_valid_o``, the whole APB response and the flags of the output beat
+are low.
 
 The testbench runs register accesses only in the idle cycles before a beat, two cycles each. A beat that
 follows an access is therefore always far, and no access completes in the cycle of an accepted beat. The soak
@@ -256,8 +270,8 @@ only the top's ports:
 
 ``dv/tb/cover_points.txt`` lists each point with its reason and the cases that hit it, and the run fails if
 one is missed. The reset points come from the cases that reset the engine (``reset_mid_traffic``,
-``restart_mid_traffic`` and the two soak cases). No APB access is under way while ``rst_ni`` itself is low,
-so an access held through the reset pulse is not covered.
+``restart_mid_traffic`` and the two soak cases). A beat offered and a read or a write in its access phase at
+the first edge after a fall of ``rst_ni`` come from ``reset_held_transfers`` alone.
 
 Unit testbenches
 ----------------

@@ -1407,6 +1407,9 @@ def run_stim(lines, sink_always=True):
             else:
                 checks.append(_apb(engine, parts))
         elif op == "X":
+            # a third field holds the next beat and access across the fall, which changes nothing here
+            if len(parts) not in (2, 3):
+                raise ValueError(f"unparsed stimulus line: {line}")
             engine.reset()
             segments.append([])
             after_reset = True

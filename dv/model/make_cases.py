@@ -43,6 +43,8 @@ class CaseBuilder:
         self.apb = []  # accesses waiting for the next beat
         self.segments = [[]]
         self.after_reset = False
+        self.first_after_reset = False
+        self.held_reset = False
         self.beats = 0
 
     # APB
@@ -96,13 +98,26 @@ class CaseBuilder:
                 self._check(item, self.engine.write(item[1], item[2], item[3]))
                 self.stim[-2] = self._apb_line(item)
         self.apb = []
+        self.first_after_reset = self.after_reset
         self.after_reset = False
+        self.held_reset = False
         self.beats += 1
 
-    def reset(self, cycles=4):
+    def reset(self, cycles=4, hold=0):
+        """With hold, the testbench offers the next beat for that many edges of the reset and starts the
+        access that goes with it before the fall. Neither can be taken before the first cycle after the
+        release, so the model sees what it sees after a plain reset."""
         if self.apb:
             raise ValueError("accesses must be followed by a beat before a reset")
-        self.stim.append(f"X {cycles}")
+        if hold:
+            if self.after_reset or self.first_after_reset or not self.beats:
+                raise ValueError(f"{self.name}: a held reset must follow a beat in traffic")
+            if not 1 <= hold <= cycles:
+                raise ValueError(f"{self.name}: hold {hold} outside 1 to {cycles}")
+            self.stim.append(f"X {cycles} {hold}")
+        else:
+            self.stim.append(f"X {cycles}")
+        self.held_reset = bool(hold)
         self.engine.reset()
         self.segments.append([])
         self.after_reset = True
@@ -117,6 +132,8 @@ class CaseBuilder:
     def finish(self, idle=8):
         if self.apb:
             raise ValueError("accesses must be followed by a beat")
+        if self.held_reset:
+            raise ValueError(f"{self.name}: a held reset must be followed by a beat")
         self.stim.append(f"E {idle}")
         out = cm.run_bittrue(self.engine.records)
         lines = cm.pack_out_beats(out)
@@ -625,6 +642,7 @@ def build(definition):
     spec = definition["channel"]
     chan = make_channel(spec, seed)
     builder = CaseBuilder(name, definition.get("cfg", {}).get("sink", "always") == "always")
+    hold_rng = np.random.default_rng([seed, 11])
     cursor = 0
     for step in definition["script"]:
         op = step["op"]
@@ -671,7 +689,11 @@ def build(definition):
         elif op == "sweep":
             cursor += builder.register_sweep(step["what"], chan, cursor)
         elif op == "reset":
-            builder.reset(step.get("cycles", 4))
+            cycles = step.get("cycles", 4)
+            hold = step.get("hold", 0)
+            if hold == "random":
+                hold = int(hold_rng.integers(1, cycles + 1))
+            builder.reset(cycles, hold)
         else:
             raise ValueError(f"{name}: unknown step {op}")
     if cursor > chan.nbeats:

@@ -28,6 +28,7 @@ module cpr_tb_cover #(
   logic        after_beat;
   logic        gap_stalled;
   logic        apb_held;
+  logic        rst_before;
 
   // Port events
   logic        running;
@@ -35,6 +36,8 @@ module cpr_tb_cover #(
   logic        accept;
   logic        deliver;
   logic        apb_done;
+  logic        apb_access;
+  logic        reset_fall;
   logic        outer_decision;
   int unsigned frame_starts;
   int unsigned pilots;
@@ -43,7 +46,9 @@ module cpr_tb_cover #(
   assign first_cycle = rst_ni && released == ResetSyncEdges;
   assign accept = running && in_valid_i && in_ready_i;
   assign deliver = running && out_valid_i && out_ready_i;
-  assign apb_done = apb_req_i.psel && apb_req_i.penable && apb_resp_i.pready;
+  assign apb_access = apb_req_i.psel && apb_req_i.penable;
+  assign apb_done = apb_access && apb_resp_i.pready;
+  assign reset_fall = rst_before && !rst_ni;
   assign frame_starts = $countones(in_beat_i.frame_start);
   assign pilots = $countones(out_beat_i.pilot_mask);
 
@@ -77,6 +82,10 @@ module cpr_tb_cover #(
       end
     end
   end
+
+  // First edge after a fall of rst_ni. The power-on fall comes before any edge, so it does not count.
+  initial rst_before = 1'b0;
+  always @(posedge clk_i) rst_before <= rst_ni;
 
   // An access is held when its access phase sees PREADY low while the engine is in reset
   always @(posedge clk_i) begin
@@ -156,5 +165,11 @@ module cpr_tb_cover #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) first_cycle && accept);
   reset_with_beats_in_flight :
   cover property (@(posedge clk_i) !rst_ni && in_flight > 0);
+  beat_offered_at_reset_fall :
+  cover property (@(posedge clk_i) reset_fall && in_valid_i);
+  apb_read_at_reset_fall :
+  cover property (@(posedge clk_i) reset_fall && apb_access && !apb_req_i.pwrite);
+  apb_write_at_reset_fall :
+  cover property (@(posedge clk_i) reset_fall && apb_access && apb_req_i.pwrite);
 
 endmodule

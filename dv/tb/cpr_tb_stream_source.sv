@@ -38,12 +38,26 @@ module cpr_tb_stream_source #(
     int          line;
   } apb_op_t;
 
-  apb_op_t     apb_queue    [$];
+  typedef struct {
+    string text;
+    int    number;
+  } stim_line_t;
+
+  apb_op_t     apb_queue        [$];
+  stim_line_t  ahead            [$];
   int unsigned random_state;
   longint      edges;
   string       stim_path;
+  int          stim_file;
+  int          lines_read;
   int          line_number;
   bit          after_reset;
+  bit          beat_after_reset;
+
+  // Access that spans a held reset, run beside the beats
+  apb_op_t     span_op;
+  bit          span_started;
+  bit          span_running;
 
   cpr_tb_apb_master #(
       .apb_req_t (apb_req_t),
@@ -83,6 +97,66 @@ module cpr_tb_stream_source #(
     end
   endtask
 
+  // Stimulus lines without blanks and comments, read ahead as far as asked
+  function automatic bit peek_line(input int unsigned index, output string text);
+    string raw;
+    while (ahead.size() <= index) begin
+      if ($fgets(raw, stim_file) == 0) return 1'b0;
+      lines_read++;
+      raw = strip(raw);
+      if (raw.len() != 0 && raw[0] != "#") ahead.push_back('{raw, lines_read});
+    end
+    text = ahead[index].text;
+    return 1'b1;
+  endfunction
+
+  function automatic bit parse_apb(input string line, input int number, output apb_op_t op);
+    int fields;
+    int error;
+    op.write = line[0] == "W";
+    op.line  = number;
+    op.strb  = '0;
+    op.mask  = '0;
+    if (op.write) fields = $sscanf(line, "W %h %h %h %d", op.addr, op.data, op.strb, error);
+    else fields = $sscanf(line, "R %h %h %h %d", op.addr, op.data, op.mask, error);
+    op.error = error[0];
+    return fields == 4 && count_words(line) == 5 && error inside {0, 1};
+  endfunction
+
+  function automatic bit parse_beat(input string line, output in_beat_t beat);
+    int fields;
+    int number;
+    string hex;
+    fields = $sscanf(line, "B %d %s", number, hex);
+    if (fields != 2 || count_words(
+            line
+        ) != 3 || number < 0 || hex.len() != BeatDigits || !is_lower_hex(
+            hex
+        )) begin
+      return 1'b0;
+    end
+    void'($sscanf(hex, "%h", beat));
+    return 1'b1;
+  endfunction
+
+  // X CYCLES, or X CYCLES HOLD for a reset across which the next beat stays offered for HOLD edges
+  function automatic bit parse_reset(input string line, output int cycles, output int hold);
+    int fields;
+    hold = 0;
+    case (count_words(
+        line
+    ))
+      2: fields = $sscanf(line, "X %d", cycles) == 1;
+      3: fields = $sscanf(line, "X %d %d", cycles, hold) == 2 && hold >= 1 && hold <= cycles;
+      default: fields = 0;
+    endcase
+    return fields != 0 && cycles >= 2;
+  endfunction
+
+  function automatic bit is_apb_line(input string line);
+    return line.len() > 0 && (line[0] == "W" || line[0] == "R");
+  endfunction
+
   // APB lines of a gap, run back to back from the current edge; returns the edges they took
   task automatic run_apb_queue(output int unsigned taken);
     longint first;
@@ -91,8 +165,10 @@ module cpr_tb_stream_source #(
     taken = int'(edges - first);
   endtask
 
-  // Beat with its idle cycles, started right after the previous beat was accepted
-  task automatic play_beat(input int unsigned idle, input in_beat_t beat);
+  // Beat with its idle cycles, started right after the previous beat was accepted. With span, the access
+  // in span_op is started so that its setup phase ends at the edge that accepts the beat.
+  task automatic play_beat(input int unsigned idle, input in_beat_t beat, input bit span,
+                           input int span_waits);
     int unsigned taken;
     if (idle > 0 || apb_queue.size() > 0) begin
       in_valid_o <= 1'b0;
@@ -110,7 +186,27 @@ module cpr_tb_stream_source #(
     repeat (idle - taken) @(posedge clk_i);
     in_valid_o <= 1'b1;
     in_beat_o  <= beat;
-    do @(posedge clk_i); while (in_ready_i !== 1'b1);
+    if (span) begin
+      // in_ready_o is settled by the falling edge, so the setup phase goes out there, half a cycle before
+      // the edge that accepts the beat. Starting it at a rising edge would need that acceptance known a
+      // whole cycle ahead, which a stalling demapper does not allow.
+      do @(negedge clk_i); while (in_ready_i !== 1'b1);
+      span_started = 1'b1;
+      span_running = 1'b1;
+      fork
+        begin
+          run_apb(span_op, span_waits);
+          span_running = 1'b0;
+        end
+      join_none
+      @(posedge clk_i);
+      if (in_ready_i !== 1'b1) begin
+        fail($sformatf(
+             "line %0d: in_ready_o fell between the falling and the rising edge", line_number));
+      end
+    end else begin
+      do @(posedge clk_i); while (in_ready_i !== 1'b1);
+    end
     accepted_o++;
   endtask
 
@@ -159,6 +255,24 @@ module cpr_tb_stream_source #(
     after_reset = 1'b1;
   endtask
 
+  // Reset that falls at the edge that accepted the previous beat, while the next beat stays offered for
+  // hold edges of the reset. The beat is offered again from the release on, like any first beat after a
+  // reset, and an access started with the previous beat is held by PREADY until then.
+  task automatic play_held_reset(input int unsigned cycles, input int unsigned hold,
+                                 input in_beat_t beat);
+    rst_no <= 1'b0;
+    in_valid_o <= 1'b1;
+    in_beat_o <= beat;
+    repeat (hold) @(posedge clk_i);
+    if (hold < cycles) begin
+      in_valid_o <= 1'b0;
+      in_beat_o  <= random_beat();
+      repeat (cycles - hold) @(posedge clk_i);
+    end
+    rst_no <= 1'b1;
+    after_reset = 1'b1;
+  endtask
+
   task automatic play_end(input int unsigned idle);
     int unsigned taken;
     in_valid_o <= 1'b0;
@@ -170,12 +284,14 @@ module cpr_tb_stream_source #(
 
   // Stimulus
   initial begin
-    int    file;
     string line;
-    string hex;
+    string next;
     int    fields;
     int    number;
-    int    error;
+    int    cycles;
+    int    hold;
+    int    span_waits;
+    bit    span;
     apb_op_t op;
     in_beat_t beat;
     bit    ended;
@@ -189,6 +305,10 @@ module cpr_tb_stream_source #(
     failed_o = 1'b0;
     reason_o = '0;
     after_reset = 1'b0;
+    beat_after_reset = 1'b0;
+    span_started = 1'b0;
+    span_running = 1'b0;
+    lines_read = 0;
     line_number = 0;
     ended = 1'b0;
     #1 rst_no = 1'b0;
@@ -197,8 +317,8 @@ module cpr_tb_stream_source #(
 
     if (!$value$plusargs("case_dir=%s", stim_path)) fail("no +case_dir");
     stim_path = {stim_path, "/stim.txt"};
-    file = $fopen(stim_path, "r");
-    if (file == 0) fail({"cannot open ", stim_path});
+    stim_file = $fopen(stim_path, "r");
+    if (stim_file == 0) fail({"cannot open ", stim_path});
 
     // Power-on reset; the stimulus starts once the engine is out of reset
     in_beat_o = random_beat();
@@ -207,46 +327,70 @@ module cpr_tb_stream_source #(
     repeat (ResetSyncEdges) @(posedge clk_i);
 
     while (!ended) begin
-      if ($fgets(line, file) == 0) fail("stim.txt ends without an E line");
-      line_number++;
-      line = strip(line);
-      if (line.len() == 0 || line[0] == "#") continue;
+      if (!peek_line(0, line)) fail("stim.txt ends without an E line");
+      line_number = ahead[0].number;
+      void'(ahead.pop_front());
       case (line[0])
         "B": begin
-          fields = $sscanf(line, "B %d %s", number, hex);
-          if (fields != 2 || count_words(
-                  line
-              ) != 3 || number < 0 || hex.len() != BeatDigits || !is_lower_hex(
-                  hex
-              )) begin
+          if (!parse_beat(line, beat))
             fail($sformatf("stim.txt line %0d: bad B line", line_number));
+          void'($sscanf(line, "B %d", number));
+          if (after_reset) begin
+            play_beat_after_reset(beat);
+            wait (!span_running);
+          end else begin
+            // A held reset next with an access of its own starts that access with this beat
+            span = 1'b0;
+            span_waits = 0;
+            if (peek_line(
+                    0, next
+                ) && next[0] == "X" && parse_reset(
+                    next, cycles, hold
+                ) && hold > 0 && peek_line(
+                    1, next
+                ) && is_apb_line(
+                    next
+                )) begin
+              if (!parse_apb(next, ahead[1].number, span_op)) begin
+                fail($sformatf("stim.txt line %0d: bad %s line", ahead[1].number, next.substr(0, 0)
+                     ));
+              end
+              span = 1'b1;
+              span_waits = cycles + ResetSyncEdges;
+            end
+            play_beat(number, beat, span, span_waits);
           end
-          void'($sscanf(hex, "%h", beat));
-          if (after_reset) play_beat_after_reset(beat);
-          else play_beat(number, beat);
+          beat_after_reset = after_reset;
           after_reset = 1'b0;
         end
         "W", "R": begin
-          op.write = line[0] == "W";
-          op.line  = line_number;
-          op.strb  = '0;
-          op.mask  = '0;
-          if (op.write) begin
-            fields = $sscanf(line, "W %h %h %h %d", op.addr, op.data, op.strb, error);
-          end else begin
-            fields = $sscanf(line, "R %h %h %h %d", op.addr, op.data, op.mask, error);
-          end
-          if (fields != 4 || count_words(line) != 5 || !(error inside {0, 1})) begin
+          if (!parse_apb(line, line_number, op)) begin
             fail($sformatf("stim.txt line %0d: bad %s line", line_number, line.substr(0, 0)));
           end
-          op.error = error[0];
           apb_queue.push_back(op);
         end
         "X": begin
-          fields = $sscanf(line, "X %d", number);
-          if (fields != 1 || count_words(line) != 2 || number < 2)
+          if (!parse_reset(line, cycles, hold))
             fail($sformatf("stim.txt line %0d: bad X line", line_number));
-          play_reset(number);
+          if (hold == 0) play_reset(cycles);
+          else begin
+            if (after_reset || beat_after_reset || accepted_o == 0 || apb_queue.size() > 0) begin
+              fail($sformatf(
+                   "stim.txt line %0d: a held reset must follow a beat in traffic directly",
+                   line_number
+                   ));
+            end
+
+            // The access, if any, is already running, and the beat is offered from the fall on
+            if (span_started) void'(ahead.pop_front());
+            span_started = 1'b0;
+            if (!peek_line(0, next) || !parse_beat(next, beat)) begin
+              fail($sformatf(
+                   "stim.txt line %0d: a held reset needs its access and then a beat", line_number
+                   ));
+            end
+            play_held_reset(cycles, hold, beat);
+          end
         end
         "E": begin
           fields = $sscanf(line, "E %d", number);
@@ -260,15 +404,8 @@ module cpr_tb_stream_source #(
     end
 
     // Nothing but comments may follow E
-    while ($fgets(
-        line, file
-    ) != 0) begin
-      line_number++;
-      line = strip(line);
-      if (line.len() != 0 && line[0] != "#")
-        fail($sformatf("stim.txt line %0d: event after E", line_number));
-    end
-    $fclose(file);
+    if (peek_line(0, line)) fail($sformatf("stim.txt line %0d: event after E", ahead[0].number));
+    $fclose(stim_file);
     done_o = 1'b1;
   end
 

@@ -344,6 +344,11 @@ module tb_cpr_top;
     finish(1'b0, $sformatf("a control output unknown %0d cycles after release", cycles_out_of_reset
            ));
 
+  // rst_ni clears the whole APB response and the flags through gates, so this holds from the first edge
+  // after a fall in traffic on, like the check of the ready and valid outputs above
+  assert property (@(posedge clk) !rst_n |-> apb_resp == '0 && out_flags == '0)
+  else finish(1'b0, "PRDATA, PSLVERR or a flag of out_beat_o not low in reset");
+
   // Watchdog: waiting is counted while a beat, a register access or a delivery is outstanding
   always @(posedge clk) begin
     if (started) begin
