@@ -82,6 +82,8 @@ Line                                    Meaning
 ``R ADDR DATA MASK ERR BEAT AIM``       a read during traffic, as above
 ``C CYCLES``                            CYCLES idle cycles, with no beat offered and no access
 ``X CYCLES``                            a reset held for CYCLES cycles
+``X CYCLES HOLD SPAN``                  a reset as above, across whose fall the next beat stays offered for
+                                        HOLD of its cycles and, with SPAN 1, the next access is held
 ``E IDLE``                              the end, IDLE cycles after the last line
 ======================================= ====================================================================
 
@@ -100,6 +102,16 @@ synchronizer, so that it completes in the first cycle after reset. A leading bea
 offered from the release on, which checks that no beat is taken in reset, and is accepted in the first cycle
 after reset. A beat accepted before that cycle fails the case. A refused read expects zero data under a full
 mask.
+
+The long form of the X line offers transfers across the fall of ``rst_ni``, which the testbench lowers just
+after a rising edge. The segment before it must end with a beat that has no access placed before it, so that
+the cycle in which that beat is accepted is free for a setup phase. From the fall on, the first beat of the
+next segment stays offered for HOLD cycles of the reset (0 to CYCLES), is then withdrawn and is offered again
+at its place in the next segment. With SPAN 1 the first line of the next segment must be an access. It sets
+up in the cycle of the last beat, so that it is in its access phase when ``rst_ni`` falls, and it stays there
+until it completes in the first cycle after reset, as a leading access does. Neither transfer can be
+accepted in reset, so the model plays the line as a plain X line, and the stimulus fails the case if
+``in_ready_o`` or PREADY is high at a reset edge while it offers them.
 
 Case settings
 ~~~~~~~~~~~~~
@@ -146,7 +158,8 @@ Stream source  ``cpr_cd_tb_stream_source``  Plays ``stim.txt``. It drives ``rst_
                                             the expected data under its mask. A line that cannot be parsed
                                             fails the case.
 APB4 master    ``cpr_cd_tb_apb_master``     Drives the setup and access phases one cycle at a time, as the
-                                            source steps it.
+                                            source steps it, and can leave an access phase standing across
+                                            a reset.
 Sink           ``cpr_cd_tb_sink``           Drives ``out_ready_i`` in the pattern that ``case.cfg`` names.
 Scoreboard     ``cpr_cd_tb_scoreboard``     Compares each delivered beat with ``expect.txt`` bit for bit,
                                             prints the samples that differ and writes ``received.txt``. A
@@ -168,8 +181,10 @@ held fewer than two beats at the end of the previous cycle, and that ``out_valid
 if, the buffer holds a beat. This checks the stop rule in both directions and the latency of each beat under
 any sink. The assertions check the following:
 
-* in reset ``in_ready_o``, ``out_valid_o`` and PREADY are low, and after the release they stay low for
-  three edges and ``in_ready_o`` and PREADY are high after them
+* in reset ``in_ready_o``, ``out_valid_o`` and PREADY are low at every edge, the first after the fall
+  included, and after the release they stay low for three edges and ``in_ready_o`` and PREADY are high
+  after them
+* in reset the whole APB response (PREADY, PSLVERR and PRDATA) is zero, also under a held access
 * a beat waiting for ``out_ready_i`` keeps ``out_valid_o`` high and ``out_beat_o`` stable, and a valid
   beat has no unknown bit
 * a stopped pipeline whose sink took nothing stays stopped in the next cycle
@@ -199,7 +214,8 @@ input gap, a sink that waits for valid, all-zero and full-scale input, full-scal
 accepted and refused, APPLY with an accepted beat, in a stopped cycle and with the input idle, PENDING and
 BUSY read high and then low, shadow writes, active reads, the wrap of ``COEF_INDEX`` from N - 1 to 0, each
 kind of refused access, a partial strobe write, an access and a beat in the first cycle after reset, a reset
-in mid-traffic and with a beat waiting, a change of ``POWER_COUNT``, a nonzero ``SAT_COUNT`` and CLEAR.
+in mid-traffic and with a beat waiting, a beat offered at the first edge after the fall of ``rst_ni`` and a
+read and a write in their access phase at it, a change of ``POWER_COUNT``, a nonzero ``SAT_COUNT`` and CLEAR.
 
 The cover module tells the kinds of refused access apart from the address, the write data and the
 ``COEF_INDEX`` writes it has seen, not from the design. A refusal that only BUSY or PENDING explains (a
@@ -280,6 +296,13 @@ reset_mid_traffic               Resets with beats in flight, while BUSY and whil
                                 delay), an access in the first cycle after a reset, between
                                 beats and together with the first beat during traffic.
 reset_under_backpressure        Resets while beats wait in the output buffer.                  random 35
+reset_transfers_across_fall     Six resets right after an accepted beat, with the next beat    random 40
+                                offered across the fall for a drawn number of reset cycles
+                                and, in four of them, a read (BEAT_COUNT, STATUS) or a write
+                                (CHIRP, POWER_WINDOW) in its access phase at the fall. The
+                                held access completes in the first cycle after reset, reads
+                                reset values and its write survives, between beats and
+                                during traffic. The resets last 1 to 6 cycles.
 power_windows                   LOG 0, 1, 2, 3, 10 and 15 (acting as 10), a POWER_WINDOW       always
                                 write inside a window, the sums read in the second and third
                                 cycle after a window's last beat, the largest sum of the full

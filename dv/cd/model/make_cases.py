@@ -164,6 +164,8 @@ class CaseBuilder:
         self.counts = {}
         self.segment_lines = 0
         self.beats_in_segment = 0
+        self.span_due = False
+        self.hold_due = False
 
     def count(self, what):
         self.counts[what] = self.counts.get(what, 0) + 1
@@ -180,6 +182,7 @@ class CaseBuilder:
         self.model.set_timing(traffic=self.traffic)
 
     def _line(self, text):
+        self.span_due = False
         self.segment_lines += 1
         if self.traffic:
             self.queue.append((text, self.aim))
@@ -221,6 +224,7 @@ class CaseBuilder:
     def idle(self, cycles):
         if self.traffic:
             self.fail("idle lines belong to between-beat segments")
+        self.no_span_due()
         self.model.idle(cycles)
         self.stim.append(f"C {int(cycles)}")
         self.segment_lines += 1
@@ -247,7 +251,13 @@ class CaseBuilder:
 
     # Beats and resets
 
+    def no_span_due(self):
+        if self.span_due:
+            self.fail("the first line after a reset that an access spans must be that access")
+
     def beat(self, x, y, idle=0):
+        self.no_span_due()
+        self.hold_due = False
         if self.traffic:
             self.flush(beat_follows=True)
         index = self.model.beat(x, y, idle)
@@ -271,24 +281,52 @@ class CaseBuilder:
         else:
             self.idle(DRAIN_CYCLES)
 
-    def reset(self, cycles=4, drain=True):
+    def ends_with_lone_beat(self):
+        """The segment's last line is a beat, and during traffic no access was placed before it."""
+        lines = [line for line in self.stim if not line.startswith("#")]
+        if not lines or not lines[-1].startswith("B "):
+            return False
+        return not (self.traffic and len(lines) > 1 and lines[-2][0] in "WR")
+
+    def reset(self, cycles=4, drain=True, hold=0, span=False):
+        """An X line. With hold, the next beat stays offered across the fall for that many reset cycles, and
+        with span the next line, an access, sets up in the last cycle before the reset."""
+        self.no_span_due()
+        if self.hold_due:
+            self.fail("a reset that holds a beat across its fall needs a beat after it")
         if drain:
             self.drain()
         if self.traffic:
             self.flush(beat_follows=False)
+        if hold or span:
+            if not 0 <= hold <= cycles:
+                self.fail(f"a beat held for {hold} cycles of a reset of {cycles}")
+            # The access sets up in the cycle that takes the last beat, which must carry no access of its own
+            if not self.ends_with_lone_beat():
+                self.fail("a reset with a beat held or an access spanning its fall must follow a beat without an "
+                          "access")
         delivered = self.model.reset_line(cycles)
         if delivered is not None:
             for index in self.segments[-1]:
                 self.delivered[index] = index in delivered
         # Under backpressure the model cannot tell which beats left before the reset. The testbench accepts
         # expected beats that a reset cut off in flight, so every beat of the segment stays expected.
-        self.stim.append(f"X {int(cycles)}")
+        if hold or span:
+            self.stim.append(f"X {int(cycles)} {int(hold)} {int(bool(span))}")
+            self.count("reset_across_fall")
+        else:
+            self.stim.append(f"X {int(cycles)}")
         self.segments.append([])
         self.segment_lines = 0
         self.beats_in_segment = 0
+        self.span_due = bool(span)
+        self.hold_due = hold > 0
         self.count("reset")
 
     def finish(self):
+        self.no_span_due()
+        if self.hold_due:
+            self.fail("a reset that holds a beat across its fall needs a beat after it")
         self.drain()
         if self.traffic:
             self.flush(beat_follows=False)
@@ -337,6 +375,7 @@ class Runner:
         self.source = Source(definition, build, self.seed, definition.get("seed", self.name))
         self.rng = np.random.default_rng([self.seed, 3])
         self.gap_rng = np.random.default_rng([self.seed, 4])
+        self.hold_rng = np.random.default_rng([self.seed, 6])
         self.checks = []
         self.labels = {}
 
@@ -384,7 +423,10 @@ class Runner:
         elif op == "idle":
             b.idle(self.n(step["cycles"]))
         elif op == "reset":
-            b.reset(self.n(step.get("cycles", 4)), step.get("drain", True))
+            cycles = self.n(step.get("cycles", 4))
+            hold = step.get("hold", 0)
+            hold = int(self.hold_rng.integers(1, cycles + 1)) if hold == "random" else self.n(hold)
+            b.reset(cycles, step.get("drain", True), hold, step.get("span", False))
             if "accesses" in step:
                 b.set_mode(step["accesses"])
         elif op == "drain":

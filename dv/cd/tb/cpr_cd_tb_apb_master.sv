@@ -48,6 +48,11 @@ module cpr_cd_tb_apb_master #(
     apb_req_o <= '0;
   endtask
 
+  // Called at the rising edge that ends a setup phase, for an access phase that a reset will hold
+  task automatic access_after_edge();
+    apb_req_o.penable <= 1'b1;
+  endtask
+
   // Response sampled at the edge that ends the access phase, empty when it is the expected one
   function automatic string check_response(input apb_op_t op);
     if (apb_resp_i.pslverr !== op.error) begin

@@ -312,4 +312,14 @@ module cpr_cd_tb_cover #(
   reset_with_beat_waiting :
   cover property (@(posedge clk_i) running && out_valid_i && !out_ready_i ##1 !rst_ni);
 
+  // Transfers offered across the fall of rst_ni, seen at the first edge after it
+  beat_offered_across_reset_fall :
+  cover property (@(posedge clk_i) running && in_valid_i ##1 !rst_ni && in_valid_i);
+  apb_read_across_reset_fall :
+  cover property (@(posedge clk_i)
+      running ##1 !rst_ni && apb_req_i.psel && apb_req_i.penable && !apb_req_i.pwrite);
+  apb_write_across_reset_fall :
+  cover property (@(posedge clk_i)
+      running ##1 !rst_ni && apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite);
+
 endmodule

@@ -102,6 +102,11 @@ module cpr_cd_tb_port_rules #(
   assert property (@(posedge clk_i) past_first_edge && rst_ni !== 1'b1 |-> quiet)
   else fail("in_ready_o, out_valid_o or PREADY not low in reset");
 
+  // The gates behind rst_ni clear the whole APB response, also under an access held by the reset
+  reset_apb_response_cleared :
+  assert property (@(posedge clk_i) past_first_edge && rst_ni !== 1'b1 |-> apb_resp_i === '0)
+  else fail("APB response not all low in reset");
+
   // The synchronizer holds the ready outputs low for three edges after the release
   release_after_three_edges :
   assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) start_i && $rose(

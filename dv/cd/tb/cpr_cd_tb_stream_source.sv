@@ -53,18 +53,35 @@ module cpr_cd_tb_stream_source #(
     EndStop
   } segment_end_e;
 
-  // The segment about to be played, read whole before its reset ends
-  line_t        lines              [         $];
-  beat_item_t   beats              [         $];
-  apb_op_t      ops                [         $];
+  // The segment being read, one ahead of the one being played, because a reset can carry its first beat
+  // and its first access over the fall
+  line_t        read_lines         [         $];
   segment_end_e segment_end;
   int unsigned  end_number;
+  int unsigned  end_hold;
+  bit           end_span;
+  int           end_line;
   int unsigned  parsed;
-  int unsigned  current;
   bit           traffic;
   bit           scripted;
   int           first_traffic_line;
   int           first_script_line;
+
+  // The segment being played, and the reset that ends it
+  line_t        lines              [         $];
+  beat_item_t   beats              [         $];
+  apb_op_t      ops                [         $];
+  bit           playing_traffic;
+  segment_end_e playing_end;
+  int unsigned  reset_cycles;
+  int unsigned  reset_hold;
+  bit           reset_span;
+  int           reset_line;
+  int unsigned  current;
+
+  // Access set up in the segment's last cycle and held in its access phase through the reset
+  bit           span_setup;
+  bit           carried;
 
   int unsigned  between_kinds      [CycleKinds];
   int unsigned  aimed_kinds        [CycleKinds] [CycleKinds];
@@ -208,7 +225,7 @@ module cpr_cd_tb_stream_source #(
     item.beat = '0;
     item.op = op;
     item.line = line_number;
-    lines.push_back(item);
+    read_lines.push_back(item);
   endtask
 
   // Count of a line of two words, such as "C 12"
@@ -217,6 +234,36 @@ module cpr_cd_tb_stream_source #(
       fail($sformatf("stim.txt line %0d: bad %s line", line_number, line.substr(0, 0)));
     end
     void'($sscanf(word(line, 1), "%d", number));
+  endtask
+
+  // "X CYCLES", or "X CYCLES HOLD SPAN" for a reset across whose fall the next beat stays offered for HOLD
+  // cycles and, with SPAN 1, the next segment's first line, an access, is in its access phase
+  task automatic parse_reset(input string line, output int unsigned number);
+    int words;
+    words = count_words(line);
+    end_hold = 0;
+    end_span = 1'b0;
+    if (words == 2) begin
+      parse_count(line, number);
+      return;
+    end
+    if (words != 4 || word(
+            line, 0
+        ).len() != 1 || !is_decimal(
+            word(line, 1)
+        ) || !is_decimal(
+            word(line, 2)
+        ) || !(word(
+            line, 3
+        ) inside {"0", "1"})) begin
+      fail($sformatf("stim.txt line %0d: bad X line", line_number));
+    end
+    void'($sscanf(word(line, 1), "%d", number));
+    void'($sscanf(word(line, 2), "%d", end_hold));
+    end_span = word(line, 3) == "1";
+    if (end_hold > number) begin
+      fail($sformatf("stim.txt line %0d: beat held longer than the reset", line_number));
+    end
   endtask
 
   // One line that is not a comment. B, W, R and C lines join the segment, X and E end it.
@@ -253,7 +300,7 @@ module cpr_cd_tb_stream_source #(
         void'($sscanf(hex, "%h", item.beat));
         item.kind  = LineBeat;
         item.count = number;
-        lines.push_back(item);
+        read_lines.push_back(item);
         parsed++;
       end
 
@@ -265,14 +312,15 @@ module cpr_cd_tb_stream_source #(
         if (first_script_line < 0) first_script_line = line_number;
         item.kind  = LineIdle;
         item.count = number;
-        lines.push_back(item);
+        read_lines.push_back(item);
       end
 
       "X": begin
-        parse_count(line, number);
+        parse_reset(line, number);
         if (number == 0) fail($sformatf("stim.txt line %0d: reset of no cycles", line_number));
         segment_end = EndReset;
         end_number  = number;
+        end_line    = line_number;
       end
 
       "E": begin
@@ -286,10 +334,11 @@ module cpr_cd_tb_stream_source #(
   endtask
 
   task automatic read_segment();
-    lines.delete();
+    read_lines.delete();
     segment_end = EndNone;
+    end_hold = 0;
+    end_span = 1'b0;
     parsed = 0;
-    current = 0;
     traffic = 1'b0;
     scripted = 1'b0;
     first_traffic_line = -1;
@@ -301,6 +350,54 @@ module cpr_cd_tb_stream_source #(
            first_script_line,
            first_traffic_line
            ));
+    end
+  endtask
+
+  // The segment just read becomes the one to play. The segment after a reset is read at once, because the
+  // reset may carry its first beat and access over the fall.
+  task automatic take_segment();
+    lines = read_lines;
+    playing_traffic = traffic;
+    playing_end = segment_end;
+    reset_cycles = end_number;
+    reset_hold = end_hold;
+    reset_span = end_span;
+    reset_line = end_line;
+    current = 0;
+    span_setup = 1'b0;
+    if (playing_end != EndReset) return;
+    read_segment();
+    if (reset_span && (read_lines.size() == 0 || read_lines[0].kind != LineAccess)) begin
+      fail($sformatf(
+           "stim.txt line %0d: an access spans the reset, but no access follows it", reset_line));
+    end
+    if (reset_hold > 0 && first_beat() < 0) begin
+      fail($sformatf(
+           "stim.txt line %0d: a beat is held across the reset, but none follows it", reset_line));
+    end
+  endtask
+
+  function automatic int first_beat();
+    foreach (read_lines[i]) if (read_lines[i].kind == LineBeat) return i;
+    return -1;
+  endfunction
+
+  // Nothing but empty C lines left
+  function automatic bit lines_done();
+    foreach (lines[i]) if (lines[i].kind != LineIdle || lines[i].count != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The setup phase of an access that spans the coming reset, in the segment's last cycle
+  function automatic void drive_span_setup();
+    u_apb.drive_setup(read_lines[0].op);
+    span_setup = 1'b1;
+  endfunction
+
+  task automatic check_span_setup();
+    if (reset_span && !span_setup) begin
+      fail($sformatf(
+           "stim.txt line %0d: no free cycle before the reset for the setup phase", reset_line));
     end
   endtask
 
@@ -348,8 +445,12 @@ module cpr_cd_tb_stream_source #(
       present = have && item.kind == LineBeat && phase >= item.count;
       drive_stream(present, item.beat);
       if (have && item.kind == LineAccess) begin
-        if (phase == 0) u_apb.drive_setup(item.op);
+        // An access carried over the reset keeps its access phase through the last synchronizer cycle
+        if (phase == 0 && !carried) u_apb.drive_setup(item.op);
         else u_apb.drive_access();
+      end else if (reset_span && have && lines_done() && !prelude &&
+                   (item.kind == LineBeat ? present && ready : phase + 1 >= item.count)) begin
+        drive_span_setup();
       end else begin
         u_apb.drive_idle();
       end
@@ -381,6 +482,7 @@ module cpr_cd_tb_stream_source #(
               check_access(item.op);
               count(item.op, ready ? CycleGap : CycleStall);
               have = 1'b0;
+              carried = 1'b0;
             end
           end
           default: begin
@@ -391,6 +493,7 @@ module cpr_cd_tb_stream_source #(
       end
       prelude = 1'b0;
     end
+    check_span_setup();
   endtask
 
   // Segment during traffic. The current beat is held back only while an access placed before it is
@@ -411,6 +514,7 @@ module cpr_cd_tb_stream_source #(
     bit          in_gap;
     bit          stall_ahead;
     bit          start;
+    bit          last;
     int unsigned ahead;
     int unsigned later;
     apb_op_t     flight;
@@ -464,7 +568,7 @@ module cpr_cd_tb_stream_source #(
           // A stopped pipeline whose output is not taken stays stopped in the next cycle
           stall_ahead = !ready && out_valid_i === 1'b1 && out_ready_i !== 1'b1;
           in_gap = now + 1 < due_ahead;
-          if (!has_beat) start = 1'b1;
+          if (!has_beat || carried) start = 1'b1;
           else begin
             case (head.aim)
               CycleAccept: start = later > 0 ? !(stall_ahead && in_gap) : !in_gap && !stall_ahead;
@@ -473,13 +577,22 @@ module cpr_cd_tb_stream_source #(
             endcase
           end
           if (start) begin
-            u_apb.drive_setup(head);
-            flight = ops.pop_front();
-            setup  = 1'b1;
+            // An access carried over the reset stays in its access phase and completes in the next cycle
+            if (carried) u_apb.drive_access();
+            else u_apb.drive_setup(head);
+            carried = 1'b0;
+            flight  = ops.pop_front();
+            setup   = 1'b1;
           end
         end
       end
-      if (!completing && !setup) u_apb.drive_idle();
+
+      // The last beat of a segment before a reset that an access spans
+      last = accept_now && beats.size() == 1 && ops.size() == 0 && !setup;
+      if (!completing && !setup) begin
+        if (reset_span && last) drive_span_setup();
+        else u_apb.drive_idle();
+      end
 
       @(posedge clk_i);
       if ((in_ready_i === 1'b1) != ready) begin
@@ -510,6 +623,7 @@ module cpr_cd_tb_stream_source #(
       end
       now++;
     end
+    check_span_setup();
   endtask
 
   // Called at a rising edge. The first two cycles of the synchronizer offer a leading beat without
@@ -523,12 +637,36 @@ module cpr_cd_tb_stream_source #(
     repeat (ResetSyncEdges - 1) @(posedge clk_i);
   endtask
 
-  task automatic play_reset(input int unsigned cycles);
-    in_valid_o <= 1'b0;
-    in_beat_o  <= random_beat();
-    u_apb.idle_after_edge();
+  // Called at the rising edge that ends the segment, so that rst_ni falls with the clock. The next beat may
+  // stay offered for some cycles of the reset, and an access set up in the segment's last cycle stays in
+  // its access phase until it completes after the release.
+  task automatic play_reset();
+    if (reset_hold > 0) begin
+      in_valid_o <= 1'b1;
+      in_beat_o  <= read_lines[first_beat()].beat;
+    end else begin
+      in_valid_o <= 1'b0;
+      in_beat_o  <= random_beat();
+    end
+    if (reset_span) u_apb.access_after_edge();
+    else u_apb.idle_after_edge();
+    carried = reset_span;
     rst_no <= 1'b0;
-    repeat (cycles) @(posedge clk_i);
+    for (int unsigned edge_count = 1; edge_count <= reset_cycles; edge_count++) begin
+      @(posedge clk_i);
+      if (edge_count <= reset_hold && in_ready_i !== 1'b0) begin
+        fail($sformatf(
+             "stim.txt line %0d: in_ready_o not low with a beat offered in reset", reset_line));
+      end
+      if (reset_span && apb_resp_i.pready !== 1'b0) begin
+        fail($sformatf("stim.txt line %0d: PREADY not low with an access held in reset", reset_line
+             ));
+      end
+      if (edge_count == reset_hold) begin
+        in_valid_o <= 1'b0;
+        in_beat_o  <= random_beat();
+      end
+    end
   endtask
 
   task automatic play_end(input int unsigned idle);
@@ -565,15 +703,17 @@ module cpr_cd_tb_stream_source #(
     // Power-on reset, after which the file plays as after an X line
     in_beat_o = random_beat();
     repeat (PowerOnResetCycles) @(posedge clk_i);
+    carried = 1'b0;
+    read_segment();
     forever begin
-      read_segment();
+      take_segment();
       play_release();
-      if (traffic) play_traffic();
+      if (playing_traffic) play_traffic();
       else play_between();
-      if (segment_end == EndStop) break;
-      play_reset(end_number);
+      if (playing_end == EndStop) break;
+      play_reset();
     end
-    play_end(end_number);
+    play_end(reset_cycles);
 
     // Nothing but comments after E
     while ($fgets(
