@@ -51,6 +51,15 @@ centre_spike_back_to_back     The centre spike, frozen, passes noise-free input 
 centre_spike_gapped           The same with gaps and random backpressure.                         random
 cma_acquire_qpsk              CMA from the centre spike on a random channel, QPSK.                always
 cma_acquire_16qam             The same in 16QAM.                                                  always
+cma_unity_gain                CMA from reset on QPSK at 45 LSB per axis, with roll-off 0.2, no    always
+                              rotation, PMD or dispersion, 2 LSB of noise per component and a
+                              small frequency offset, so the centre spike is already the best
+                              equalizer. RHO = 32 is the only setting off its reset value, and at
+                              12 lanes STEP is first set as in *Butterfly equalizer design*,
+                              section "Targets". The CMA cost ``mean((|o|^2 - R2)^2) / R2^2`` of
+                              each polarization over the last 400 output beats must stay below
+                              0.02, where the noise alone gives about 0.004. The case runs 2,500
+                              beats, and 5,000 at 12 lanes.
 auto_switch_qpsk_freq         AUTO from CMA to DD under a frequency offset and phase noise.       always
 auto_switch_16qam_freq        The same in 16QAM.                                                  always
 register_switch_cma_dd_qpsk   A register write from CMA to DD after convergence.                  always
@@ -71,6 +80,13 @@ full_scale_input              Full-scale input drives the FIR and the output int
 reset_mid_traffic             Resets with beats in flight, an access in the first cycle after     always
                               each reset, and a tap reset together with the first beat.
 reset_under_backpressure      Resets while beats wait in the output buffer.                       random
+reset_fall_mid_transfer       Six resets in traffic under backpressure, with beats in flight. In  random
+                              five of them the next beat is offered from the fall on, for a
+                              random number of the reset's edges, and in five an access is in
+                              its access phase at the fall (reads of STATUS and BEAT_COUNT,
+                              writes of STEP, CTRL and COMMAND). Neither is taken in reset. The
+                              access completes in the first cycle after the release, together
+                              with the beat.
 gap_stall_same_a, _b, _c      One stimulus under three gap and stall patterns gives the same      always,
                               expected file (checked by the case writer) and the same output.     random,
                                                                                                   gap_stall
@@ -116,14 +132,26 @@ Line                                         Meaning
                                              ``gap``
 ``R ADDR DATA MASK ERR BEAT AIM``            a read during traffic, as above
 ``X CYCLES``                                 a reset held for CYCLES cycles
+``X CYCLES OFFER SPAN``                      the same, with the first beat of the next segment offered at the
+                                             first OFFER edges of the reset (0 to CYCLES), and with SPAN 1
+                                             the access that follows in its access phase at the fall
 ``E IDLE``                                   the end, IDLE cycles after the last beat
 ============================================ ===================================================================
 
-The testbench also checks at the ports that ``in_ready_o``, ``out_valid_o`` and ``PREADY`` are low in
-reset and rise after the third edge of the release, that a waiting beat stays valid and stable, that a
-stopped pipeline stays stopped in the next cycle when the sink took nothing, and that no control output is
-unknown after reset. Every access during traffic must complete within its placement span. The scoreboard fails a reset segment that lost more beats than the
-pipeline and the buffer can hold.
+A reset falls with the clock, just after the edge that ends its segment. When its line offers the next beat,
+the source presents that beat from the fall on. If it withdraws the beat before the release, it presents it
+again from the release, so the beat is accepted once, in the first cycle after the reset. An access across the
+fall is the one access placed before that beat. Its setup phase runs in the cycle that accepts the last beat
+of the segment. When the register port is busy in that cycle, the setup phase gets a cycle of its own, which
+delays the fall by one cycle, and the case writer counts that cycle when it works out the beats cut off in
+flight. The access completes in the first cycle after the release, so the model applies it after the reset,
+like any access there.
+
+The testbench also checks at the ports that ``in_ready_o``, ``out_valid_o`` and ``PREADY`` are low at every
+edge while ``rst_ni`` is low and rise after the third edge of the release, that a waiting beat stays valid and
+stable, that a stopped pipeline stays stopped in the next cycle when the sink took nothing, and that no
+control output is unknown after reset. Every access during traffic must complete within its placement span.
+The scoreboard fails a reset segment that lost more beats than the pipeline and the buffer can hold.
 
 Targets
 -------
@@ -132,8 +160,14 @@ Targets
 each case whose definition names targets, and ``make test`` runs it after the simulations. The SNR is
 measured after removing the carrier phase per block of symbols, a swap of the polarizations and a delay of a
 few symbols, which the equalizer leaves free. The X-Y delay is the difference of the delays found for the
-two outputs, and the ``centring_*`` cases require it to be zero. The model-only targets run in
-``dv/eq/model/test_targets_model.py``, every one on the float64 and on the bit-true model:
+two outputs, and the ``centring_*`` cases require it to be zero.
+
+In ``cma_unity_gain`` the check measures the CMA cost instead. The expected file of that case must not
+diverge either, so ``test_cma_unity_gain_case_keeps_its_cost`` in ``dv/eq/model/test_cases_model.py``
+holds the bit-true and the float64 output of the case to the same limit, in both builds.
+
+The model-only targets run in ``dv/eq/model/test_targets_model.py``, every one on the float64 and on the
+bit-true model:
 
 ======================== ==================================================================================
 Test                     What it measures

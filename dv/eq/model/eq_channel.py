@@ -70,7 +70,7 @@ def _pick(rng, value, draw):
 
 def generate(beats, lanes, seed, modulation="qpsk", snr_db=20.0, rotation="random", dgd="random",
              cd="random", rolloff="random", sampling_phase="random", linewidth_t=0.0, freq_offset=0.0,
-             pol_rate=0.0, baud=BAUD, los=(), input_amplitude=None, phase0="random"):
+             pol_rate=0.0, baud=BAUD, los=(), input_amplitude=None, phase0="random", noise_rms=None):
     """Builds 2 L beats samples of each polarization.
 
     A parameter given as 'random' is drawn from its range: a Haar-random Jones matrix, DGD uniform in
@@ -79,7 +79,8 @@ def generate(beats, lanes, seed, modulation="qpsk", snr_db=20.0, rotation="rando
 
     The overall pulse is raised-cosine, so the noise-free signal passes through each symbol at its sample.
     The AWGN is added before the receiver's matched root-raised-cosine filter, and snr_db is the symbol
-    energy over the noise variance at the symbol instants (Es/N0). Dispersion cd is the group delay
+    energy over the noise variance at the symbol instants (Es/N0). noise_rms, when given, replaces snr_db
+    and is the noise per component at every sample in input LSB. Dispersion cd is the group delay
     difference in symbols between the frequencies -Rs/2 and +Rs/2, as the all-pass exp(j pi cd f^2).
     pol_rate is the angular speed of the Stokes vector on the Poincare sphere in rad/s, about a random
     axis, at baud symbols a second. linewidth_t is the combined linewidth times the symbol time, and the
@@ -111,7 +112,7 @@ def generate(beats, lanes, seed, modulation="qpsk", snr_db=20.0, rotation="rando
         "principal_state": principal, "cd": cd, "rolloff": rolloff, "sampling_phase": sampling_phase,
         "linewidth_t": linewidth_t, "freq_offset": freq_offset, "pol_rate": pol_rate, "pol_axis": pol_axis,
         "baud": baud, "los": [tuple(r) for r in los], "beats": beats, "lanes": lanes,
-        "input_amplitude": input_amplitude, "phase0": phase0,
+        "input_amplitude": input_amplitude, "phase0": phase0, "noise_rms": noise_rms,
     }
 
     # Symbols, with a guard on either side
@@ -141,8 +142,11 @@ def generate(beats, lanes, seed, modulation="qpsk", snr_db=20.0, rotation="rando
     signal = np.fft.ifft(spectrum, axis=1)[:, :samples]
 
     # Noise through the matched filter, variance Es / SNR at every sample
+    scale = input_amplitude / NOMINAL_RMS[modulation]
     es = np.mean(np.abs(sym) ** 2)
     sigma2 = es / 10.0 ** (snr_db / 10.0) if snr_db is not None else 0.0
+    if noise_rms is not None:
+        sigma2 = 2.0 * (noise_rms / scale) ** 2
     if sigma2 > 0:
         white = (rng_noise.normal(size=(n_fft, 2, 2)) @ np.array([1, 1j])).T * math.sqrt(sigma2 / 2)
         # The matched filter has unit mean power gain on this grid
@@ -167,7 +171,6 @@ def generate(beats, lanes, seed, modulation="qpsk", snr_db=20.0, rotation="rando
     field = field * np.exp(1j * phase)[None, :]
 
     # Scale, keep the beats and zero the loss-of-signal ranges
-    scale = input_amplitude / NOMINAL_RMS[modulation]
     field = field[:, 2 * GUARD:2 * GUARD + 2 * symbols] * scale
     for first, end in los:
         field[:, 2 * lanes * first:2 * lanes * end] = 0

@@ -66,6 +66,25 @@ def by_symbol(out, channel_beat, symbols, lanes):
     return placed
 
 
+def cma_cost(out, r2):
+    """mean((|o|^2 - R2)^2) / R2^2 of one polarization's output symbols."""
+    power = np.abs(np.asarray(out, dtype=complex).reshape(-1)) ** 2
+    return float(np.mean((power - r2) ** 2) / r2 ** 2)
+
+
+def cost_radius(targets):
+    """R2 of the CMA cost, by default the reset value of R2.QPSK."""
+    return int(targets.get("r2", em.SETTINGS[em.ADDR_R2][1] & 0xFFFF))
+
+
+def last_beats_cost(out_x, out_y, rows, r2):
+    """CMA cost of X and Y over the given output beats, None where a beat is missing."""
+    ox, oy = out_x[rows], out_y[rows]
+    if np.isnan(ox).any() or np.isnan(oy).any():
+        return None
+    return cma_cost(ox, r2), cma_cost(oy, r2)
+
+
 def span_metrics(out_x, out_y, sym_x, sym_y, span, lanes):
     first, end = span
     lo = lanes * first
@@ -199,6 +218,24 @@ def check(folder):
         table.add("outputs differing from sample 2k", wrong, "= 0", wrong == 0)
         return finish(name, table, figures)
 
+    if kind == "cma_cost":
+        limit = float(targets["cost_max"])
+        r2 = cost_radius(targets)
+        count = int(targets["cost_beats"])
+        rows = np.flatnonzero(reference["delivered"])[-count:]
+        if len(rows) < count:
+            raise ValueError(f"{name}: the case delivers fewer than {count} beats")
+        span_text = f"{int(rows[0])}-{int(rows[-1]) + 1}"
+        costs = {}
+        for key, (ox, oy) in sources.items():
+            costs[key] = last_beats_cost(np.asarray(ox), np.asarray(oy), rows, r2)
+            shown = costs[key] or (None, None)
+            figures.append([span_text, key, fmt(shown[0], 4), fmt(shown[1], 4)])
+        for pol, index in (("X", 0), ("Y", 1)):
+            value = costs["rtl"][index] if costs["rtl"] else None
+            table.add(f"rtl CMA cost {pol}", fmt(value, 4), f"< {limit}", value is not None and value < limit)
+        return finish(name, table, figures, ["beats", "source", "X cost", "Y cost"])
+
     span = targets.get("measure")
     if span is None:
         raise ValueError(f"{name}: the targets give no measure range")
@@ -280,10 +317,10 @@ def check(folder):
     return finish(name, table, figures)
 
 
-def finish(name, table, figures):
+def finish(name, table, figures, header=None):
     print(f"{name}")
     if figures:
-        header = ["range", "source", "beats", "SNR dB", "X-Y deg", "assignment", "degenerate"]
+        header = header or ["range", "source", "beats", "SNR dB", "X-Y deg", "assignment", "degenerate"]
         widths = [max(len(str(r[i])) for r in [header] + figures) for i in range(len(header))]
         for row in [header] + figures:
             print("  " + "  ".join(str(v).ljust(w) for v, w in zip(row, widths)))

@@ -69,7 +69,7 @@ def make_channel(spec, lanes, seed):
     for index, segment in enumerate(segments):
         merged = {k: v for k, v in spec.items() if k not in ("segments", "beats")}
         merged.update(segment)
-        beats = merged.pop("beats")
+        beats = number(merged.pop("beats"))
         kind = merged.pop("kind", "signal")
         seed_offset = merged.pop("seed_offset", index)
         if kind == "zero":
@@ -107,6 +107,8 @@ class CaseBuilder:
         self.traffic = traffic
         self.random_aims = random_aims
         self.aim_rng = np.random.default_rng([aim_seed, 5])
+        self.offer_rng = np.random.default_rng([aim_seed, 7])
+        self.span = False  # the access after the last reset was in its access phase at the fall
         self.aim = None  # aim of the accesses of the step being run, None for the default
         self.eq = em.Equalizer(lanes)
         self.fq = em.Equalizer(lanes, float_mode=True)
@@ -192,6 +194,8 @@ class CaseBuilder:
         if self.after_reset:
             if len(self.queue) > 1:
                 raise ValueError(f"{self.name}: at most one access may run with the first beat after a reset")
+            if self.span and not self.queue:
+                raise ValueError(f"{self.name}: a reset with an access across its fall needs that access")
             idle = 0
         elif self.traffic:
             idle = max(idle, self.next_idle)
@@ -216,7 +220,11 @@ class CaseBuilder:
     def pause(self, cycles):
         self.next_idle = max(self.next_idle, int(cycles))
 
-    def reset(self, cycles=4, drain=True):
+    def reset(self, cycles=4, drain=True, offer=False, span=False):
+        """With offer, the next beat is offered at the first edges of the reset (a number of them, or a random
+        number for true) and is accepted only after the release. With span, the access after the reset starts
+        before the fall and completes in the first cycle after the release, so it counts as made after the
+        reset, as any access there does."""
         if self.after_reset:
             raise ValueError(f"{self.name}: a reset needs a beat after the one before")
         if self.sink != "always" or self.traffic:
@@ -227,12 +235,17 @@ class CaseBuilder:
         elif self.edges:
             # A beat accepted at edge a leaves at edge a + Latency. The reset falls after the queued
             # accesses, two edges each, and cuts off every beat that has not left by then.
-            cut = self.edges[-1] + 2 * len(self.queue)
+            # An access across the fall takes its setup phase with the last beat, or after the queued accesses
+            cut = self.edges[-1] + 2 * len(self.queue) + (1 if span and self.queue else 0)
             for index, edge in zip(self.segments[-1], self.edges):
                 if edge + em.LATENCY > cut:
                     self.delivered[index] = False
         self.flush(beat_follows=False)
-        self.stim.append(f"X {cycles}")
+        held = int(self.offer_rng.integers(1, cycles + 1)) if offer is True else int(offer)
+        if not 0 <= held <= cycles:
+            raise ValueError(f"{self.name}: a beat can be offered at 0 to {cycles} edges of the reset")
+        self.stim.append(f"X {cycles} {held} {int(bool(span))}" if held or span else f"X {cycles}")
+        self.span = bool(span)
         self.eq.reset()
         self.fq.reset()
         self.segments.append([])
@@ -356,6 +369,8 @@ class Runner:
         self.cursor += 1
 
     def run_step(self, step):
+        if step.get("build", em.BUILD) != em.BUILD:
+            return
         outer = self.builder.aim
         aim = step.get("aim", outer)
         if aim is not None and aim not in AIMS:
@@ -389,7 +404,7 @@ class Runner:
         elif op == "pause":
             b.pause(step["cycles"])
         elif op == "reset":
-            b.reset(step.get("cycles", 4), step.get("drain", True))
+            b.reset(step.get("cycles", 4), step.get("drain", True), step.get("offer", False), step.get("span", False))
         elif op == "monitors":
             for addr in (em.ADDR_STATUS, em.ADDR_BEAT_COUNT, em.ADDR_ERROR_POWER, em.ADDR_DEGEN_COUNT,
                          em.ADDR_LOS_COUNT, em.ADDR_RELOAD_COUNT, em.ADDR_OMEGA, em.ADDR_WINDOW_COUNT,
@@ -582,7 +597,8 @@ def main():
         found = {d["name"] for d in definitions}
         sys.exit(f"unknown case: {', '.join(c for c in args.cases if c not in found)}")
     # longest first, so the soak does not start last
-    definitions.sort(key=lambda d: -sum(s.get("beats", 0) for s in d["channel"].get("segments", [d["channel"]])))
+    definitions.sort(key=lambda d: -sum(number(s.get("beats", 0))
+                                        for s in d["channel"].get("segments", [d["channel"]])))
     with multiprocessing.Pool(min(args.jobs, len(definitions))) as pool:
         for name, beats, folder, counts in pool.imap_unordered(_job, [(d, args.out) for d in definitions]):
             extra = f" ({', '.join(f'{k} {v}' for k, v in sorted(counts.items()))})" if counts else ""

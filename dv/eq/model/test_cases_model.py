@@ -6,8 +6,10 @@ import numpy as np
 import pytest
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import make_cases as mc  # noqa: E402
 import eq_channel as ch  # noqa: E402
 import eq_model as em  # noqa: E402
+import eq_targets as et  # noqa: E402
 
 N = em.TAPS
 CENTRE = (N - 1) // 2
@@ -738,3 +740,21 @@ def test_float_centroid_of_diverged_taps_is_zero():
     eq.H[2, CENTRE + 1] = complex(np.nan, 1)
     with np.errstate(over="ignore", invalid="ignore"):
         assert eq._centroid(eq.row_energy()) == (0, 0)
+
+
+# Case expectations
+
+@pytest.mark.parametrize("build", sorted(em.BUILDS))
+def test_cma_unity_gain_case_keeps_its_cost(build, monkeypatch):
+    # The case's expected file comes from this run, so the model must not drift off the spike either
+    monkeypatch.setattr(em, "BUILD", build)
+    monkeypatch.setattr(em, "LANES", em.BUILDS[build])
+    definition = mc.load_definitions(["cma_unity_gain"])[0]
+    targets = definition["targets"]
+    runner, _ = mc.build(definition)
+    b = runner.builder
+    rows = np.flatnonzero(b.delivered)[-targets["cost_beats"]:]
+    r2 = et.cost_radius(targets)
+    for name, out_x, out_y in (("bit-true", b.out_x, b.out_y), ("float64", b.float_x, b.float_y)):
+        costs = et.last_beats_cost(np.array(out_x), np.array(out_y), rows, r2)
+        assert costs is not None and max(costs) < targets["cost_max"], (build, name, costs)

@@ -71,18 +71,19 @@ module cpr_eq_tb_apb_master #(
     return "";
   endfunction
 
-  // Whole access from the current rising edge, used for the access that waits out the reset
-  // synchronizer. A negative expected_waits leaves the wait states unchecked.
-  task automatic access (input apb_op_t op, input int expected_waits, output string message);
+  // Called at the rising edge that sampled the setup phase
+  task automatic enter_access(input apb_op_t op);
     apb_req_t request;
-    int waits;
-
     request = setup_request(op);
-    apb_req_o <= request;
-    @(posedge clk_i);
-
     request.penable = 1'b1;
     apb_req_o <= request;
+  endtask
+
+  // Rest of an access phase, from a rising edge on. A negative expected_waits leaves the wait states
+  // unchecked.
+  task automatic complete(input apb_op_t op, input int expected_waits, output string message);
+    int waits;
+
     waits = 0;
     forever begin
       @(posedge clk_i);
@@ -101,6 +102,15 @@ module cpr_eq_tb_apb_master #(
           expected_waits
       );
     end
+  endtask
+
+  // Whole access from the current rising edge, used for the access that waits out the reset
+  // synchronizer
+  task automatic access (input apb_op_t op, input int expected_waits, output string message);
+    apb_req_o <= setup_request(op);
+    @(posedge clk_i);
+    enter_access(op);
+    complete(op, expected_waits, message);
   endtask
 
 endmodule

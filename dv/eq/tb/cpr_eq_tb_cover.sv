@@ -321,4 +321,15 @@ module cpr_eq_tb_cover #(
   reset_with_beat_waiting :
   cover property (@(posedge clk_i) running && out_valid_i && !out_ready_i ##1 !rst_ni);
 
+  // Transfers offered at the first edge after the fall of rst_ni. An access phase there began at or
+  // before the edge of the fall, because PREADY is high outside reset.
+  beat_offered_at_reset_fall :
+  cover property (@(posedge clk_i) rst_ni ##1 !rst_ni && in_valid_i);
+  apb_read_at_reset_fall :
+  cover property (@(posedge clk_i)
+      rst_ni ##1 !rst_ni && apb_req_i.psel && apb_req_i.penable && !apb_req_i.pwrite);
+  apb_write_at_reset_fall :
+  cover property (@(posedge clk_i)
+      rst_ni ##1 !rst_ni && apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite);
+
 endmodule

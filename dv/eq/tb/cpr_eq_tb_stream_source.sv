@@ -50,6 +50,8 @@ module cpr_eq_tb_stream_source #(
   apb_op_t      ops          [         $];
   segment_end_e segment_end;
   int unsigned  end_number;
+  int unsigned  end_offer;
+  bit           end_span;
   int unsigned  parsed;
   int unsigned  current;
   longint       since_accept;
@@ -62,6 +64,13 @@ module cpr_eq_tb_stream_source #(
   string        stim_path;
   int           line_number;
   bit           after_reset;
+
+  // Access of the last X line read whose access phase spans the fall, and the one that the reset just
+  // played holds until the first cycle after the release
+  apb_op_t      span_op;
+  bit           span_setup;
+  apb_op_t      held_op;
+  bit           span_held;
 
   cpr_eq_tb_apb_master #(
       .apb_req_t (apb_req_t),
@@ -166,14 +175,45 @@ module cpr_eq_tb_stream_source #(
     ops.push_back(op);
   endtask
 
+  // The access line after an X line whose access spans the fall. It is placed before the first beat
+  // of the next segment and read here, because its setup phase comes before the reset.
+  task automatic parse_span_access();
+    string line;
+    int unsigned beats_parsed;
+
+    forever begin
+      if ($fgets(line, file) == 0)
+        fail("stim.txt ends after an X line with an access across the fall");
+      line_number++;
+      line = strip(line);
+      if (line.len() != 0 && line[0] != "#") break;
+    end
+    if (line[0] != "W" && line[0] != "R") begin
+      fail(
+          $sformatf(
+          "stim.txt line %0d: no access after an X line with an access across the fall", line_number
+          ));
+    end
+    beats_parsed = parsed;
+    parsed = 0;
+    parse_access(line);
+    parsed  = beats_parsed;
+    span_op = ops.pop_back();
+  endtask
+
   // One line that is not a comment. B, W and R lines join the segment, X and E end it.
   task automatic parse_line();
     string line;
     string hex;
     int fields;
     int number;
+    int offer;
+    int span;
+    int words;
     beat_item_t item;
 
+    offer = 0;
+    span  = 0;
     forever begin
       if ($fgets(line, file) == 0) fail("stim.txt ends without an E line");
       line_number++;
@@ -200,11 +240,18 @@ module cpr_eq_tb_stream_source #(
       "W", "R": parse_access(line);
 
       "X": begin
-        fields = $sscanf(line, "X %d", number);
-        if (fields != 1 || count_words(line) != 2 || number < 2)
+        words = count_words(line);
+        if (words == 2) fields = $sscanf(line, "X %d", number) + 2;
+        else fields = $sscanf(line, "X %d %d %d", number, offer, span);
+        if (fields != 3 || !(words inside {2, 4}) || number < 2 || offer < 0 || offer > number ||
+            !(span inside {0, 1})) begin
           fail($sformatf("stim.txt line %0d: bad X line", line_number));
+        end
         segment_end = EndReset;
         end_number  = number;
+        end_offer   = offer;
+        end_span    = span[0];
+        if (end_span) parse_span_access();
       end
 
       "E": begin
@@ -317,7 +364,17 @@ module cpr_eq_tb_stream_source #(
           end
         end
       end
-      if (!completing && !setup) u_apb.drive_idle();
+      // The access across the fall takes its setup phase in the cycle that accepts the last beat, when
+      // the port is free in it
+      if (!completing && !setup) begin
+        if (segment_end == EndReset && end_span && accept_now && beats.size() == 1 && ops.size() == 0)
+        begin
+          u_apb.drive_setup(span_op);
+          span_setup = 1'b1;
+        end else begin
+          u_apb.drive_idle();
+        end
+      end
 
       @(posedge clk_i);
       now++;
@@ -350,12 +407,13 @@ module cpr_eq_tb_stream_source #(
         if (beats.size() > 0) due = now + longint'(beats[0].idle);
       end
     end
-    u_apb.idle_after_edge();
+    if (!span_setup) u_apb.idle_after_edge();
     since_accept = now - last_accept - 1;
   endtask
 
   // The first beat after a release is presented from the release on, beside at most one access.
-  // Both must complete at the edge after the synchronizer's three edges.
+  // Both must complete at the edge after the synchronizer's three edges. An access held across the
+  // reset is already in its access phase.
   task automatic play_beat_after_reset();
     int edges_to_accept;
     bit with_access;
@@ -363,18 +421,23 @@ module cpr_eq_tb_stream_source #(
     string message;
 
     with_access = ops.size() > 0 && ops[0].placed == 0;
-    if (ops.size() > 1 && ops[1].placed == 0) begin
+    if ((ops.size() > 1 && ops[1].placed == 0) || (with_access && span_held)) begin
       fail($sformatf(
            "stim.txt line %0d: more than one register line between X and the next beat",
            beats[0].line
            ));
     end
     if (with_access) op = ops.pop_front();
+    if (span_held) op = held_op;
     in_valid_o <= 1'b1;
     in_beat_o  <= beats[0].beat;
     fork
       begin
-        if (with_access) begin
+        if (span_held) begin
+          u_apb.complete(op, ResetSyncEdges, message);
+          if (message != "")
+            fail($sformatf("stim.txt line %0d: after the release, %s", op.line, message));
+        end else if (with_access) begin
           u_apb.access(op, ResetWaits, message);
           if (message != "") fail($sformatf("stim.txt line %0d: %s", op.line, message));
         end
@@ -397,7 +460,8 @@ module cpr_eq_tb_stream_source #(
            ResetSyncEdges
            ));
     end
-    if (with_access) count(op, CycleAccept);
+    if (with_access || span_held) count(op, CycleAccept);
+    span_held = 1'b0;
     void'(beats.pop_front());
     current = 1;
     fill();
@@ -410,6 +474,8 @@ module cpr_eq_tb_stream_source #(
     apb_op_t op;
     string message;
 
+    if (span_held)
+      fail($sformatf("stim.txt line %0d: no beat after an access across the fall", held_op.line));
     if (segment_end == EndReset) repeat (ResetSyncEdges + 1) @(posedge clk_i);
     first = segment_end == EndStop;
     while (ops.size() > 0) begin
@@ -421,13 +487,42 @@ module cpr_eq_tb_stream_source #(
     end
   endtask
 
-  task automatic play_reset(input int unsigned cycles);
-    in_valid_o <= 1'b0;
-    in_beat_o  <= random_beat();
-    rst_no     <= 1'b0;
-    repeat (cycles) @(posedge clk_i);
+  // The reset falls with the clock. The first beat of the next segment can be offered from the fall
+  // on, at the first `offer` edges of the reset, and an access can be in its access phase across the
+  // fall, held by the low PREADY until the first cycle after the release.
+  task automatic play_reset(input int unsigned cycles, input int unsigned offer, input bit span,
+                            input apb_op_t op);
+    if (offer > 0 && beats.size() == 0) fail("stim.txt: no beat after a reset that offers one");
+
+    // Setup phase in a cycle of its own when the port was busy in the last cycle of the segment
+    if (span && !span_setup) begin
+      in_valid_o <= 1'b0;
+      in_beat_o  <= random_beat();
+      @(negedge clk_i);
+      u_apb.drive_setup(op);
+      @(posedge clk_i);
+    end
+    if (span) u_apb.enter_access(op);
+    if (offer > 0) begin
+      in_valid_o <= 1'b1;
+      in_beat_o  <= beats[0].beat;
+    end else begin
+      in_valid_o <= 1'b0;
+      in_beat_o  <= random_beat();
+    end
+    rst_no <= 1'b0;
+    for (int unsigned edges = 1; edges <= cycles; edges++) begin
+      @(posedge clk_i);
+      if (edges == offer && offer < cycles) begin
+        in_valid_o <= 1'b0;
+        in_beat_o  <= random_beat();
+      end
+    end
     rst_no <= 1'b1;
     after_reset = 1'b1;
+    held_op = op;
+    span_held = span;
+    span_setup = 1'b0;
   endtask
 
   task automatic play_end(input int unsigned idle);
@@ -449,6 +544,10 @@ module cpr_eq_tb_stream_source #(
     failed_o = 1'b0;
     reason_o = '0;
     after_reset = 1'b0;
+    span_setup = 1'b0;
+    span_held = 1'b0;
+    end_offer = 0;
+    end_span = 1'b0;
     line_number = 0;
     since_accept = 0;
     foreach (between_kinds[kind]) between_kinds[kind] = 0;
@@ -468,11 +567,16 @@ module cpr_eq_tb_stream_source #(
     rst_no <= 1'b1;
     repeat (ResetSyncEdges) @(posedge clk_i);
 
+    segment_end = EndNone;
+    parsed = 0;
+    current = 0;
+    fill();
     forever begin
-      segment_end = EndNone;
-      parsed = 0;
-      current = 0;
-      fill();
+      int unsigned cycles;
+      int unsigned offer;
+      bit span;
+      apb_op_t op;
+
       if (after_reset) begin
         if (beats.size() > 0) play_beat_after_reset();
         else play_without_beat_after_reset();
@@ -480,7 +584,17 @@ module cpr_eq_tb_stream_source #(
       after_reset = 1'b0;
       play_segment();
       if (segment_end == EndStop) break;
-      play_reset(end_number);
+
+      // The next segment is read before the reset, whose fall may already carry its first beat
+      cycles = end_number;
+      offer = end_offer;
+      span = end_span;
+      op = span_op;
+      segment_end = EndNone;
+      parsed = 0;
+      current = 0;
+      fill();
+      play_reset(cycles, offer, span, op);
     end
     play_end(end_number);
 

@@ -296,9 +296,19 @@ module tb_cpr_eq_top;
   logic quiet;
   assign quiet = !in_ready && !out_valid && !apb_resp.pready;
 
-  reset_outputs_low :
-  assert property (@(posedge clk) started && !rst_n |-> quiet)
-  else finish(1'b0, "in_ready_o, out_valid_o or PREADY not low in reset");
+  // Sampled at every edge while rst_ni is low, from the first edge after its fall, when a beat or an
+  // access may still be offered
+  in_ready_low_in_reset :
+  assert property (@(posedge clk) started && !rst_n |-> in_ready === 1'b0)
+  else finish(1'b0, "in_ready_o not low at an edge in reset");
+
+  out_valid_low_in_reset :
+  assert property (@(posedge clk) started && !rst_n |-> out_valid === 1'b0)
+  else finish(1'b0, "out_valid_o not low at an edge in reset");
+
+  pready_low_in_reset :
+  assert property (@(posedge clk) started && !rst_n |-> apb_resp.pready === 1'b0)
+  else finish(1'b0, "PREADY not low at an edge in reset");
 
   // The synchronizer holds the ready outputs low for three edges after the release
   release_after_three_edges :
