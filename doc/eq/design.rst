@@ -94,9 +94,9 @@ four stages and takes its limits and its eligibility from the result.
 ===== ================ ==================================================================================
 Cycle Stage            Work
 ===== ================ ==================================================================================
-1     leakage          rnd(H, λ), and L_c E_X and L_d E_X E_Y by 10-bit chunks of E_X and E_X E_Y
-2     step sum         g + leak, and the chunks' products added in pairs
-3     rounded step     rnd(g + leak, μ), rule 1, and L_d E_X E_Y added whole
+1     leakage          rnd(H, λ), r g, and L_c E_X and L_d E_X E_Y by 10-bit chunks of E_X and E_X E_Y
+2     rounded terms    rnd(r g, s) and rnd(leak, μ), and the chunks' products added in pairs
+3     step             the two terms added, rule 1, and L_d E_X E_Y added whole
 4     stepped taps     subtract and saturate, hold or reload, and rule 2
 5     turn products    D H in two halves of H, and the move decided
 6     turn sum         the halves added
@@ -291,16 +291,21 @@ P_X, P_Y   ``|o_X|^2`` and ``|o_Y|^2`` of the output symbols
 Δ          δ, once per beat
 ========== ====================================================================================
 
-and keeps ω of its last beat. With g = log2 G:
+and keeps ω of its last beat. With γ = log2 G:
 
-* The window is a loss of signal (LOS) when (P_in >> g) < ``LOS``. P_in >> g is the input power of one beat,
+* The window is a loss of signal (LOS) when (P_in >> γ) < ``LOS``. P_in >> γ is the input power of one beat,
   summed over the subset lanes.
-* The output is low when the mode is CMA or AUTO and (P_X >> g) < ``FLOOR`` or (P_Y >> g) < ``FLOOR``.
+* The step's normalization is taken from P = P_in >> γ, held at 2^20 - 1 (only an input of -128 - 128j in
+  every subset sample of a 48-lane window reaches 2^20), or 1 when it is 0. p is the position of the leading
+  one of P, u is the four bits below it (zeros below bit 0), and r = round(768 / (16.5 + u)) comes from a
+  16-entry table, from 47 at u = 0 down to 24 at u = 15. r 2^(11 - p) stands for 1.5 2^16 / P within -3.6
+  and +4.0 percent.
+* The output is low when the mode is CMA or AUTO and (P_X >> γ) < ``FLOOR`` or (P_Y >> γ) < ``FLOOR``.
 * The window is degenerate when it uses the CMA error, ``RHO`` is not 0, the report of the window before it
-  carried neither a reinitialization nor a move (see "Row centring"), and for some lag l, 256 (c.re^2 + c.im^2) > ``RHO`` (P_X >> g)(P_Y >> g), where
-  c = C_0 >>> g for lag 0 and c = (2 C_l) >>> g for lags + and -, whose sums have one term a pair where
+  carried neither a reinitialization nor a move (see "Row centring"), and for some lag l, 256 (c.re^2 + c.im^2) > ``RHO`` (P_X >> γ)(P_Y >> γ), where
+  c = C_0 >>> γ for lag 0 and c = (2 C_l) >>> γ for lags + and -, whose sums have one term a pair where
   the powers have two.
-* The mean X-Y difference is Δ >>> g, a signed 16-bit value.
+* The mean X-Y difference is Δ >>> γ, a signed 16-bit value.
 
 A frozen window makes only the LOS decision.
 
@@ -316,10 +321,24 @@ last beat, with μ = ``STEP.MU_CMA`` or ``STEP.MU_DD`` for the window's error an
 
    ::
 
-      H = sat(H - rnd(g + leak, μ), 24)
+      H = sat(H - rnd(r g, s) - rnd(leak, μ), 24)        s = max(p + μ + γ - 17, 0)
 
-   The step is rounded, not floored, so that a large μ leaves the taps where they are instead of walking
-   them down by half an LSB a window.
+   The gradient g sums G beats and grows with the input power times the output power, so the step divides
+   it by G and by the input power, 1.5 2^(22 - μ) g / (G P). The product r g takes 38 bits and s runs from 0
+   to 43. The loop gain of a window then depends on neither the input level, the window length nor the
+   number of subset lanes, except below P = 2^(17 - μ - γ), where s stays at 0 and a weaker input gets a
+   smaller gain.
+
+   An update lands at beat K of the next window, so that window is still measured mostly on the old taps.
+   Such a loop is stable only below a gain of G / K, which is 8/7 at G = 64, and it rings before it settles
+   from a gain of about 0.27. The factor 1.5 puts the CMA gain of the strongest mode in QPSK, the overall
+   output power, at about 0.75 to 0.8, so the edge is a factor of 1.4 away, and still meets the acquisition
+   target. DD and 16QAM have lower gains. The CMA gain grows in proportion to R2 2^(16 - c), with c =
+   ``TRACK.CMA_SHIFT``, so a larger R2 needs one more step of μ for each doubling. P sums both
+   polarizations, so when the X input carries ρ times the power of the Y input, the rows fed by X see up to
+   2ρ / (1 + ρ) times the gain, and at the reset settings the loop stays stable up to about 3.5 dB of
+   imbalance. The step is rounded, not floored, so that a large μ leaves the taps where they are instead of
+   walking them down by half an LSB a window.
 
    Then, if the window is degenerate, the Y row is rebuilt from the stepped X row by the unitary
    constraint, H_YY(k) = conj H_XX(N - 1 - k) and H_YX(k) = -conj H_XY(N - 1 - k), each part saturated to 24
@@ -447,6 +466,7 @@ X-Y delay                        converged X and Y outputs on the same symbol ``
                                  included
 ================================ ============================================ ====================================
 
-The settings that reach these figures at 48 lanes are the reset values with ``RHO`` = 32 for acquisition (the
-reset value of 128 catches only stronger correlations). At 12 lanes the subset is a quarter the size, and
-``STEP`` = 0x0200_0101 gives the same speed.
+The settings that reach these figures are the reset values with ``RHO`` = 32 for acquisition (the reset value
+of 128 catches only stronger correlations). The targets are measured in the full build. The 12-lane build
+adapts with the same gain a window on a quarter of the subset symbols, so its taps are noisier once
+converged.

@@ -378,3 +378,148 @@ reset and do not change at the fall; an access completed at the edge before the 
 reset, and one still waiting is held by the low PREADY; synthesis cannot remove the gates, because ``rst_ni``
 is a primary input; the formal harnesses and the port assertions of the testbenches stay true; and the budget
 of 555 ps in, a few gates and 555 ps out leaves about 1.4 ns at the slow corner.
+
+Normalized step review
+----------------------
+
+With a step that was a fixed shift of the gradient, the loop gain of a window grew with the input power, the
+window length and the subset size, and the reset step rang at unity gain (45 LSB per axis), because an update
+lands at beat K of the next window and that window still measures the old taps. No fixed shift covered the
+project's channels at 33.5 LSB and unity gain with margin. The step was therefore normalized by the window's
+input power, and that design was reviewed before its RTL by a reviewer who had only the requirements, the
+plan of the equalizer and the two design documents, and who worked the cases in a short script. The design
+then had the factor 1.75 in place of 1.5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The shift held n + μ only, so a window of 2^10 beats had 16 times the gain of the default 2^6 and rang,
+       and the 12-lane build, with a quarter of the subset, had a quarter of the gain.
+     - high
+     - The shift is p + μ + log2 G - 17, and the per-beat power P already removes the subset size.
+     - The tap bank's unit vectors with window lengths 2^6 to 2^10, and ``cma_unity_gain`` in both builds.
+   * - 2
+     - The table r = round(896 / (16 + u)) took u as the low end of its interval, so r 2^(11 - p) stood for
+       1.75 2^16 / P within -1.3 and +6.5 percent, a bias towards the ringing edge.
+     - medium
+     - The table takes the interval's middle, 16.5 + u, and now stands for 1.5 2^16 / P within -3.6 and +4.0
+       percent.
+     - The model's scalar check of the step, ``test_normalized_step_against_scalar_integers``.
+   * - 3
+     - P_in >> log2 G of a 48-lane window reaches 2^20 when every subset sample is -128 - 128j, which wraps to
+       0 in 20 bits and then takes the largest step.
+     - medium
+     - P is held at 2^20 - 1.
+     - The gradient unit's vectors, with a window of that input, and the model's scalar check at 2^20.
+   * - 4
+     - An input range up to 64 LSB per axis was proposed. There the acquisition target was missed in both
+       forms of the model (92 and 83 of 100 channels with the first table).
+     - medium
+     - The range in the interface ends at 48 LSB per axis.
+     - ``test_cma_acquisition_range`` at the range's ends.
+   * - 5
+     - The input range was stated without a run that measures it.
+     - medium
+     - The model's target tests acquire 100 random channels at each end of the range in both of its forms.
+     - ``test_cma_acquisition_range`` (``make test``).
+   * - 6
+     - The tap bank's header, the test plan and "Targets" still described the fixed step and a 12-lane
+       ``STEP`` of its own.
+     - low
+     - Rewritten for the normalized step, with one ``STEP`` reset for both builds.
+     - None needed.
+   * - 7
+     - The design document gave loop-gain figures for QPSK, 16QAM and DD that no run or derivation in the
+       project supported.
+     - low
+     - Dropped.
+     - None needed.
+
+A second reviewer with the same documents then linearized the float form of the update on QPSK and 16QAM
+with raised-cosine pulses on an identity channel and ran the delayed loop with noise and the error's
+saturation. With the factor 1.75 that gave a CMA gain of 0.86 to 0.95 for the strongest mode in QPSK, 0.63
+to 0.67 in 16QAM and 0.46 to 0.49 for DD.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 8
+     - The CMA gain grows in proportion to R2 2^(16 - ``CMA_SHIFT``), which the normalization leaves out.
+       With the reset ``STEP`` and ``R2.QPSK`` = 6050 the output power swings by 40 percent and never settles.
+     - high
+     - The interface states the dependence and that a larger R2 needs one more step of ``MU_CMA`` for each
+       doubling. The design keeps R2 out of the step, because R2 and the step shifts are both registers.
+     - Not tested. Every case runs at the reset R2.
+   * - 9
+     - At the factor 1.75 the gain was 83 percent of the edge of 8/7. The loop rang, with poles at 0.91, and
+       took about 50 windows to settle to 1 percent after a step in gain.
+     - medium
+     - The factor is 1.5, a gain of about 0.75 to 0.8 and a factor of 1.4 from the edge. The factor 1.25 was
+       also run, and missed the acquisition target in the bit-true model (97 of 100 channels at 33.5 LSB).
+     - ``test_cma_acquisition``, ``test_cma_acquisition_range`` and ``cma_unity_gain``.
+   * - 10
+     - P sums both polarizations, so the rows fed by the stronger input get up to 2ρ / (1 + ρ) times the gain.
+       At the factor 1.75 a power ratio of 1.8 dB reached the edge.
+     - medium
+     - The factor 1.5 moves that edge to about 3.5 dB, which the design document states.
+     - Not tested. The channels of the cases and of the model's tests are unitary.
+   * - 11
+     - A ``MU_CMA`` below 4 with G = 64 gives a CMA gain above the edge, and no document said so.
+     - low
+     - The interface says it.
+     - None needed.
+   * - 12
+     - The range gave no channel, criterion or test, so it could not be verified.
+     - medium
+     - The interface gives the range as the acquisition target of "Targets" met from reset with ``RHO`` = 32.
+     - ``test_cma_acquisition_range``.
+   * - 13
+     - P reads the newest sample of each subset lane only, so an input with energy on the other samples alone
+       reads as a loss of signal.
+     - low
+     - None. A band-limited input at two samples a symbol has the same power on both samples, and the LOS
+       rule reads the same sample.
+     - None.
+   * - 14
+     - The widths of r g and s were not stated.
+     - low
+     - The design document states them (38 bits, and 0 to 43).
+     - The tap bank's unit vectors, with μ up to 31 and windows up to 2^10.
+   * - 15
+     - The plan of the equalizer still gives the fixed step.
+     - low
+     - None in the plan. The design documents are the reference for the step, and this section records the
+       change.
+     - None.
+   * - 16
+     - The design document used g for both log2 G and the gradient, and n and f for two things each.
+     - low
+     - log2 G is γ in the window sums, and the leading one and its fraction are p and u.
+     - None needed.
+   * - 17
+     - The 12-lane build has the same gain a window on a quarter of the subset symbols, so its steady state is
+       noisier (16QAM CMA at 17 dB reached 17.78 dB against 18.26 dB in the full build, float form).
+     - low
+     - "Targets" says that the targets are measured in the full build and that the 12-lane taps are noisier.
+     - None.
+
+The second reviewer also found sound: the table's error over every P below 2^20, the clamp at full scale, the
+step formula against its float form, the ratio of rounded to exact steps (0.97 to 1.01 for μ up to 12), the
+ring limit of G / K with complex poles from a gain of 0.27, DD's lower gain, the dead zone of the leak now
+rounded on its own, and P and g taken from the same window, so that partial and LOS-edge windows are
+normalized alike. The reviewer did not read the RTL or the tests, did not try channels with PMD or
+dispersion, DD under a frequency offset, or the interplay with the X-Y turn, row centring and AUTO, and did
+not look at timing.

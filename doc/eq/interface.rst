@@ -286,8 +286,8 @@ Register             Bits    Field             Reset    Description
 ``R2``               31:16   QAM16             2970     CMA radius R2 for 16QAM
 ``DD_LEVEL``         7:0     QPSK              45       QPSK level per axis, output LSB
 ``DD_LEVEL``         15:8    QAM16             15       16QAM unit level a per axis (levels a and 3a)
-``STEP``             4:0     MU_CMA            3        CMA step shift
-``STEP``             12:8    MU_DD             3        DD step shift
+``STEP``             4:0     MU_CMA            4        CMA step shift
+``STEP``             12:8    MU_DD             4        DD step shift
 ``STEP``             20:16   LAMBDA            0        leakage shift, 0 for no leakage
 ``STEP``             27:24   XY_SHIFT          2        X-Y alignment step shift, 0 acts as 1
 ``STEP``             31:28   reserved          0
@@ -325,6 +325,16 @@ Register             Bits    Field             Reset    Description
 ``CENTROID``         15:0    X                 0        X row's centroid less the centre tap, 2^-8 tap, signed
 ``CENTROID``         31:16   Y                 0        Y row's centroid less the centre tap, 2^-8 tap, signed
 ==================== ======= ================= ======== ============================================================
+
+The step shifts of ``STEP`` act on a step that is divided by the window's length and by its input power per
+beat (see "Butterfly equalizer design", section "Update"). The loop gain of a window therefore depends on
+neither the input level, the window length nor the build, except for an input power per beat below
+2^(17 - μ - log2 G), with μ the step shift, where the gain falls with the input power. The CMA gain grows in
+proportion to ``R2`` 2^(16 - ``TRACK.CMA_SHIFT``). With every register at its reset value but ``RHO`` = 32, CMA
+from the centre spike meets the acquisition target of that document's section "Targets" for QPSK inputs of
+32 to 48 LSB per axis at the symbol instants, which includes unity gain at 45 LSB per axis. A ``MU_CMA``
+below 4 with G = 64, or a larger ``R2`` without one more step of ``MU_CMA`` for each doubling, can make CMA
+unstable.
 
 Before the first beat, ``STATUS`` shows the register values, so MODE, DD (MODE 1, 3, or AUTO with
 ``WINDOW.AUTO`` = 0) and FROZEN follow ``CTRL`` at once. ``ERROR_POWER`` is the sum of the squared
