@@ -51,6 +51,8 @@ module cpr_eq_grad #(
   localparam int unsigned CompareWidth = SquareWidth + 1 + NormShift;
   localparam int unsigned ThresholdWidth = $bits(window_i.settings.los_threshold);
   localparam int unsigned LimitWidth = (InputMeanWidth > ThresholdWidth) ? InputMeanWidth : ThresholdWidth;
+  localparam int unsigned InputCapWidth =
+      (InputMeanWidth > InputPowerWidth) ? InputMeanWidth : InputPowerWidth + 1;
 
   // Squares of a mean correlation part, from its high and low halves
   localparam int unsigned SplitLow = CorrMeanWidth / 2;
@@ -565,6 +567,15 @@ module cpr_eq_grad #(
     end
   end
 
+  // Input power for the step. The 48-lane mean reaches 2^20 only when every subset sample of the window is
+  // -128 - 128j, and we hold that one value at 2^20 - 1 so that it does not wrap to the smallest power.
+  function automatic logic [InputPowerWidth-1:0] input_power_of(input_mean_t mean);
+    logic [InputCapWidth-1:0] wide;
+    wide = InputCapWidth'(mean);
+    if (wide[InputCapWidth-1:InputPowerWidth] != '0) return '1;
+    return wide[InputPowerWidth-1:0];
+  endfunction
+
   // The next window skips the degeneracy test after a reinitialization, and after a row move, which the tap
   // bank reports some cycles after the result. A move pulse in the cycle of a result still sets the flag.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -581,6 +592,7 @@ module cpr_eq_grad #(
         result_q.reinit <= reinit;
         result_q.dtheta <= dtheta_q;
         result_q.error_power <= error_power_q;
+        result_q.input_power <= input_power_of(input_mean_q);
         result_q.omega <= omega_q;
         reinit_last_q <= reinit || moved_i;
       end else if (moved_i) begin

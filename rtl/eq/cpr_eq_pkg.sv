@@ -47,6 +47,7 @@ package cpr_eq_pkg;
   localparam int unsigned SmoothFrac = 8;  // extra bits of the frequency smoother
   localparam int unsigned SmoothWidth = SumWidth + SmoothFrac + 2;
   localparam int unsigned PowerWidth = 32;  // window power and error sums
+  localparam int unsigned InputPowerWidth = 20;  // input power of one beat, which sets the step's scale
   localparam int unsigned CorrWidth = 32;  // window correlations
   localparam int unsigned ThetaSumWidth = 26;  // window sum of X-Y phase differences
   localparam int unsigned CountWidth = 16;  // event counters, saturating
@@ -168,8 +169,8 @@ package cpr_eq_pkg;
       r2_16qam: 16'd2970,
       level_qpsk: 8'd45,
       level_16qam: 8'd15,
-      mu_cma: 5'd3,
-      mu_dd: 5'd3,
+      mu_cma: 5'd4,
+      mu_dd: 5'd4,
       lambda: 5'd0,
       xy_shift: 4'd2,
       cma_shift: 5'd16,
@@ -208,6 +209,7 @@ package cpr_eq_pkg;
     logic reinit;
     logic signed [AngleWidth-1:0] dtheta;  // mean X-Y phase difference, 2^-18 turn
     logic [PowerWidth-1:0] error_power;
+    logic [InputPowerWidth-1:0] input_power;  // P_in >> g, as the LOS decision reads it
     angle_t omega;
   } window_result_t;
 

@@ -1,10 +1,11 @@
 // Tap bank
 //
 // The 4N tap accumulators, the update of each adapting window and the tap register that the FIR reads. A
-// window's result is copied once per tap as it arrives, and the update then takes nine more cycles:
-// leakage, step sum, rounded step, subtract and saturation, the turn products in two halves, their sum, the
-// rounded turn, the Y row rebuilt or turned, and the row move. It waits as the one pending set until the
-// window's report beat loads it. The FIR's tap register takes the rounded accumulators at every accepted
+// window's result is copied once per tap as it arrives, together with the step's scale, which we take from
+// the window's input power in that cycle. The update then takes nine more cycles: leakage and r g, the two
+// rounded terms, their sum, subtract and saturation, the turn products in two halves, their sum, the rounded
+// turn, the Y row rebuilt or turned, and the row move. It waits as the one pending set until the window's
+// report beat loads it. The FIR's tap register takes the rounded accumulators at every accepted
 // beat, so a change made during a stall only reaches the beats that come after it. The row-centring
 // measurement reads that register after the window's last beat, and its decision runs beside the step.
 module cpr_eq_taps #(
@@ -46,9 +47,16 @@ module cpr_eq_taps #(
   localparam int unsigned Centre = (Taps - 1) / 2;
   localparam int unsigned ShiftWidth = 5;
   localparam int unsigned LeakWidth = 32;  // H, with the bit below a shift of 31
-  localparam int unsigned StepWidth = GradWidth + 2;  // g + leak + 2^30
+  localparam int unsigned FactorWidth = 6;  // r, 24 to 47
+  localparam int unsigned FractionWidth = 4;  // f
+  localparam int unsigned FactorScale = 1536;  // r = round(1536 / (33 + 2 f)), which is 768 / (16.5 + f)
+  localparam int unsigned PositionWidth = $clog2(InputPowerWidth);  // n
+  localparam int unsigned AlignWidth = 32;  // P, left-aligned for the leading one
+  localparam int unsigned NormShiftWidth = 6;  // s, up to 43
+  localparam int unsigned NormShiftBase = 17;
+  localparam int unsigned ScaledWidth = GradWidth + FactorWidth;  // r g
+  localparam int unsigned StepWidth = ScaledWidth;  // r g and the rounded leak stay under 2^37, as r <= 47
   localparam int unsigned TurnWidth = AngleWidth + AccWidth;  // D H
-  localparam int unsigned StepIndexWidth = $clog2(StepWidth);
   localparam int unsigned TurnIndexWidth = $clog2(TurnWidth);
   localparam int unsigned TurnSplit = AccWidth / 2;
   localparam int unsigned TurnPartWidth = AngleWidth + AccWidth - TurnSplit + 1;
@@ -66,8 +74,8 @@ module cpr_eq_taps #(
 
   // Forming stages, by the bit of form_stage_q that moves them
   localparam int unsigned StageLeak = 0;
-  localparam int unsigned StageSum = 1;
-  localparam int unsigned StageShift = 2;
+  localparam int unsigned StageRound = 1;
+  localparam int unsigned StageStep = 2;
   localparam int unsigned StageStepped = 3;
   localparam int unsigned StageProduct = 4;
   localparam int unsigned StageTurnSum = 5;
@@ -79,6 +87,14 @@ module cpr_eq_taps #(
   typedef cplx_tap_t [TapCount-1:0] tap_bank_t;
   typedef logic [ShiftWidth-1:0] shift_t;
   typedef logic signed [LeakWidth-1:0] leak_wide_t;
+  typedef logic [FactorWidth-1:0] factor_t;
+  typedef logic [NormShiftWidth-1:0] norm_shift_t;
+  typedef logic [InputPowerWidth-1:0] input_power_t;
+  typedef logic signed [ScaledWidth-1:0] scaled_t;
+  typedef struct packed {
+    scaled_t re;
+    scaled_t im;
+  } cplx_scaled_t;
   typedef logic signed [StepWidth-1:0] step_t;
   typedef struct packed {
     step_t re;
@@ -110,13 +126,23 @@ module cpr_eq_taps #(
   typedef logic [LimitPartWidth-1:0] limit_part_t;
   typedef logic [LimitYWidth-1:0] limit_y_t;
 
+  // Leading one of P and the four bits below it
+  typedef struct packed {
+    logic [PositionWidth-1:0] position;
+    logic [FractionWidth-1:0] fraction;
+  } lead_t;
+
+  typedef factor_t [(1<<FractionWidth)-1:0] factors_t;
+
   // Settings of the step, one copy per tap
   typedef struct packed {
-    logic   hold;
-    logic   reload;
-    logic   leak_on;
-    shift_t lambda;
-    shift_t mu;
+    logic        hold;
+    logic        reload;
+    logic        leak_on;
+    shift_t      lambda;
+    shift_t      mu;
+    factor_t     factor;
+    norm_shift_t norm_shift;
   } step_control_t;
 
   // Settings of the Y row, one copy per tap of the row
@@ -185,12 +211,88 @@ module cpr_eq_taps #(
     return acc_t'(value);
   endfunction
 
-  // Rounded shift, (value + 2^(shift-1)) >>> shift, as the floor plus the bit below the shift. The index of
-  // that bit wraps within the shift's width, so that a shift of 0 reads a real bit instead of an x, which
-  // the equivalence check would otherwise have to leave open.
-  function automatic step_t step_of(step_t value, shift_t shift);
+  // Step factors r by f
+  function automatic factors_t step_factors();
+    factors_t factors;
+    int unsigned mantissa;
+    for (int fraction = 0; fraction < (1 << FractionWidth); fraction++) begin
+      mantissa = (1 << (FractionWidth + 1)) + 1 + 2 * fraction;
+      factors[fraction] = factor_t'((2 * FactorScale + mantissa) / (2 * mantissa));
+    end
+    return factors;
+  endfunction
+
+  localparam factors_t StepFactors = step_factors();
+
+  // Leading one of P by halving, with P = 1 for an input power of 0
+  function automatic lead_t lead_of(input_power_t power);
+    logic [AlignWidth-1:0] aligned;
+    logic [PositionWidth-1:0] zeros;
+    lead_t lead;
+    aligned = {power | input_power_t'(power == '0), (AlignWidth - InputPowerWidth)'(0)};
+    zeros   = '0;
+    if (aligned[AlignWidth-1-:16] == '0) begin
+      zeros[4] = 1'b1;
+      aligned  = aligned << 16;
+    end
+    if (aligned[AlignWidth-1-:8] == '0) begin
+      zeros[3] = 1'b1;
+      aligned  = aligned << 8;
+    end
+    if (aligned[AlignWidth-1-:4] == '0) begin
+      zeros[2] = 1'b1;
+      aligned  = aligned << 4;
+    end
+    if (aligned[AlignWidth-1-:2] == '0) begin
+      zeros[1] = 1'b1;
+      aligned  = aligned << 2;
+    end
+    if (!aligned[AlignWidth-1]) begin
+      zeros[0] = 1'b1;
+      aligned  = aligned << 1;
+    end
+    lead.position = PositionWidth'(InputPowerWidth - 1) - zeros;
+    lead.fraction = aligned[AlignWidth-2-:FractionWidth];
+    return lead;
+  endfunction
+
+  // s = max(n + mu + log2 G - 17, 0)
+  function automatic norm_shift_t norm_shift_of(logic [PositionWidth-1:0] position, shift_t mu,
+                                                logic [3:0] window_log);
+    norm_shift_t sum;
+    sum = norm_shift_t'(position) + norm_shift_t'(mu) + norm_shift_t'(window_log);
+    return (sum > norm_shift_t'(NormShiftBase)) ? sum - norm_shift_t'(NormShiftBase) : '0;
+  endfunction
+
+  // r g, one partial product for each bit of r
+  function automatic scaled_t scaled_of(grad_t value, factor_t factor);
+    scaled_t [FactorWidth-1:0] partial;
+    scaled_t sum;
+    for (int bit_index = 0; bit_index < int'(FactorWidth); bit_index++) begin
+      partial[bit_index] = factor[bit_index] ? scaled_t'(value) <<< bit_index : '0;
+    end
+    sum = '0;
+    for (int bit_index = 0; bit_index < int'(FactorWidth); bit_index++) begin
+      sum += partial[bit_index];
+    end
+    return sum;
+  endfunction
+
+  // Rounded shifts, (value + 2^(shift-1)) >>> shift, as the floor plus the bit below the shift. The bit is
+  // read from a sign extension as wide as the shift can count, so that every shift, 0 included, reads a real
+  // bit instead of an x, which the equivalence check would otherwise have to leave open.
+  function automatic scaled_t scaled_round_of(scaled_t value, norm_shift_t shift);
+    logic signed [(1<<NormShiftWidth)-1:0] wide;
     if (shift == '0) return value;
-    return (value >>> shift) + step_t'(value[StepIndexWidth'(shift-shift_t'(1))]);
+    wide = (1 << NormShiftWidth)'(value);
+    return (value >>> shift) + scaled_t'(wide[shift-norm_shift_t'(1)]);
+  endfunction
+
+  function automatic acc_t leak_round_of(acc_t value, shift_t shift);
+    leak_wide_t wide;
+    if (shift == '0) return value;
+    wide = leak_wide_t'(value);
+    return acc_t'((wide >>> shift) + leak_wide_t'({1'b0, wide[shift-shift_t'(1)]}));
   endfunction
 
   // The turn's shift is at least 16, so it never needs the unshifted case
@@ -269,6 +371,7 @@ module cpr_eq_taps #(
 
   logic [FormStages-1:0] form_stage_q;
   shift_t step_shift;
+  lead_t power_lead;
   shift_t turn_shift;
   step_control_t step_control_d;
   row_control_t row_control_d;
@@ -278,7 +381,9 @@ module cpr_eq_taps #(
   (* keep *) logic [TapCount-1:0] stepped_strobe_q;
   (* keep *) logic [RowTaps-1:0] row_strobe_q;
   bank_t leak_q;
-  cplx_step_t [TapCount-1:0] step_sum_q;
+  cplx_scaled_t [TapCount-1:0] scaled_q;
+  bank_t leak_round_q;
+  cplx_scaled_t [TapCount-1:0] scaled_round_q;
   cplx_step_t [TapCount-1:0] step_q;
   bank_t pending_set_q;
   cplx_turn_parts_t [RowTaps-1:0] turn_parts_q;
@@ -379,6 +484,7 @@ module cpr_eq_taps #(
   // Settings of the window, decoded and copied per tap
   always_comb begin
     step_shift = result_i.window.dd ? result_i.window.settings.mu_dd : result_i.window.settings.mu_cma;
+    power_lead = lead_of(result_i.input_power);
     turn_shift = shift_t'(TurnShiftBase) + ((result_i.window.settings.xy_shift == '0) ? shift_t'(1) :
         shift_t'(result_i.window.settings.xy_shift));
 
@@ -387,6 +493,9 @@ module cpr_eq_taps #(
     step_control_d.leak_on = result_i.window.settings.lambda != '0;
     step_control_d.lambda = result_i.window.settings.lambda;
     step_control_d.mu = step_shift;
+    step_control_d.factor = StepFactors[power_lead.fraction];
+    step_control_d.norm_shift =
+        norm_shift_of(power_lead.position, step_shift, result_i.window.window_log);
 
     row_control_d.rebuild = !result_i.los && !result_i.reload && result_i.reinit;
     row_control_d.turn = !result_i.los && !result_i.reload && !result_i.reinit &&
@@ -426,7 +535,7 @@ module cpr_eq_taps #(
     end
   end
 
-  // Leakage
+  // Leakage and r g
   always_ff @(posedge clk_i) begin
     if (form_stage_q[StageLeak]) begin
       for (int index = 0; index < int'(TapCount); index++) begin
@@ -436,22 +545,34 @@ module cpr_eq_taps #(
         leak_q[index].im <= leak_of(
             h_q[index].im, step_control_q[index].leak_on, step_control_q[index].lambda
         );
+        scaled_q[index].re <= scaled_of(
+            grad_i[index/Taps][index%Taps].re, step_control_q[index].factor
+        );
+        scaled_q[index].im <= scaled_of(
+            grad_i[index/Taps][index%Taps].im, step_control_q[index].factor
+        );
       end
     end
   end
 
-  // Step sum, then the rounded step
+  // Rounded terms, then the step
   always_ff @(posedge clk_i) begin
-    if (form_stage_q[StageSum]) begin
+    if (form_stage_q[StageRound]) begin
       for (int index = 0; index < int'(TapCount); index++) begin
-        step_sum_q[index].re <= step_t'(grad_i[index/Taps][index%Taps].re) + step_t'(leak_q[index].re);
-        step_sum_q[index].im <= step_t'(grad_i[index/Taps][index%Taps].im) + step_t'(leak_q[index].im);
+        scaled_round_q[index].re <= scaled_round_of(
+            scaled_q[index].re, step_control_q[index].norm_shift
+        );
+        scaled_round_q[index].im <= scaled_round_of(
+            scaled_q[index].im, step_control_q[index].norm_shift
+        );
+        leak_round_q[index].re <= leak_round_of(leak_q[index].re, step_control_q[index].mu);
+        leak_round_q[index].im <= leak_round_of(leak_q[index].im, step_control_q[index].mu);
       end
     end
-    if (form_stage_q[StageShift]) begin
+    if (form_stage_q[StageStep]) begin
       for (int index = 0; index < int'(TapCount); index++) begin
-        step_q[index].re <= step_of(step_sum_q[index].re, step_control_q[index].mu);
-        step_q[index].im <= step_of(step_sum_q[index].im, step_control_q[index].mu);
+        step_q[index].re <= step_t'(scaled_round_q[index].re) + step_t'(leak_round_q[index].re);
+        step_q[index].im <= step_t'(scaled_round_q[index].im) + step_t'(leak_round_q[index].im);
       end
     end
   end
@@ -547,14 +668,14 @@ module cpr_eq_taps #(
             limit_part_t'(measure.energy_product[LimitChunk*chunk+:LimitChunk]);
       end
     end
-    if (form_stage_q[StageSum]) begin
+    if (form_stage_q[StageRound]) begin
       limit_x_q <= limit_x_t'(limit_x_parts_q[0]) + (limit_x_t'(limit_x_parts_q[1]) << LimitChunk);
       for (int half = 0; half < 2; half++) begin
         limit_y_halves_q[half] <= limit_x_t'(limit_y_parts_q[2*half]) +
             (limit_x_t'(limit_y_parts_q[2*half+1]) << LimitChunk);
       end
     end
-    if (form_stage_q[StageShift]) begin
+    if (form_stage_q[StageStep]) begin
       rule_x_q <= (limit_x_t'(measure.moment_x_abs) << 2) > limit_x_q;
       limit_y_q <= limit_y_t'(limit_y_halves_q[0]) + (limit_y_t'(limit_y_halves_q[1]) << (2 * LimitChunk));
     end
@@ -778,6 +899,74 @@ module cpr_eq_taps #(
                                               pending_set_q[index].re >= h_q[index].re) &&
                      (step_q[index].im >= 0 ? pending_set_q[index].im <= h_q[index].im :
                                               pending_set_q[index].im >= h_q[index].im));
+  end
+
+  // The step's scale follows P as $clog2 finds its leading one, and the step is the whole product and leak,
+  // each rounded by adding half before the shift
+  typedef struct packed {
+    factor_t     factor;
+    norm_shift_t norm_shift;
+  } scale_t;
+
+  function automatic scale_t scale_reference(input_power_t power, shift_t mu,
+                                             int unsigned window_log);
+    longint unsigned value;
+    int position;
+    int fraction;
+    int shift;
+    value = (power == '0) ? 1 : longint'(power);
+    position = $clog2(value + 1) - 1;
+    fraction = int'(((value << FractionWidth) >> position) & ((1 << FractionWidth) - 1));
+    shift = position + int'(mu) + int'(window_log) - int'(NormShiftBase);
+    return '{factor: StepFactors[fraction], norm_shift: norm_shift_t'((shift > 0) ? shift : 0)};
+  endfunction
+
+  function automatic longint rounded_reference(longint value, int unsigned shift);
+    if (shift == 0) return value;
+    return (value + (longint'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic longint step_reference(grad_t grad, acc_t leak, factor_t factor,
+                                            norm_shift_t norm_shift, shift_t mu);
+    return rounded_reference(longint'(grad) * longint'(factor), int'(norm_shift)) +
+        rounded_reference(longint'(leak), int'(mu));
+  endfunction
+
+  // The gradient as stage 1 read it, because the port need not hold it still after that cycle
+  cplx_grad_t [TapCount-1:0] grad_scaled_q;
+
+  always_ff @(posedge clk_i) begin
+    if (form_stage_q[StageLeak]) begin
+      for (int index = 0; index < int'(TapCount); index++) begin
+        grad_scaled_q[index] <= grad_i[index/Taps][index%Taps];
+      end
+    end
+  end
+
+  a_step_scale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   result_valid_i |-> {step_control_d.factor, step_control_d.norm_shift} ==
+                   scale_reference(
+      result_i.input_power, step_shift, int'(result_i.window.window_log)
+  ));
+
+  for (genvar index = 0; index < TapCount; index++) begin : g_step_exact
+    a_step_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     form_stage_q[StageStepped] |->
+                     longint'(step_q[index].re) == step_reference(
+        grad_scaled_q[index].re,
+        leak_q[index].re,
+        step_control_q[index].factor,
+        step_control_q[index].norm_shift,
+        step_control_q[index].mu
+    ) && longint'(step_q[index].im) == step_reference(
+        grad_scaled_q[index].im,
+        leak_q[index].im,
+        step_control_q[index].factor,
+        step_control_q[index].norm_shift,
+        step_control_q[index].mu
+    ));
   end
 
   for (genvar index = 0; index < RowTaps; index++) begin : g_turn_saturate
