@@ -566,8 +566,9 @@ EQ_TB_TOP ?= tb_cpr_eq_top
 EQ_MAKE_CASES ?= $(PYTHON) dv/eq/model/make_cases.py --out $(EQ_CASES)
 EQ_TARGETS ?= $(PYTHON) dv/eq/model/eq_targets.py
 EQ_MODEL_TESTS ?= dv/eq/model/test_cases_model.py dv/eq/model/test_targets_model.py
-# The case writer and the model's target tests take about four minutes each on 8 free cores
-EQ_MODEL_TIMEOUT ?= 900
+# The case writer takes about four minutes on 8 free cores, and the model's target tests, with the runs of the
+# input range, about six
+EQ_MODEL_TIMEOUT ?= 1800
 EQ_MUTANT_TABLE ?= dv/eq/mutants.tsv
 EQ_MUTANT_UNITS ?= eq_ingress eq_fir eq_output eq_error eq_grad eq_taps eq_regs
 eq_top_files = -F $(RTL_DIR)/eq/cpr_eq.f -F $(EQ_TB_LIST)

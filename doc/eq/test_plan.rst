@@ -54,9 +54,8 @@ cma_acquire_16qam             The same in 16QAM.                                
 cma_unity_gain                CMA from reset on QPSK at 45 LSB per axis, with roll-off 0.2, no    always
                               rotation, PMD or dispersion, 2 LSB of noise per component and a
                               small frequency offset, so the centre spike is already the best
-                              equalizer. RHO = 32 is the only setting off its reset value, and at
-                              12 lanes STEP is first set as in *Butterfly equalizer design*,
-                              section "Targets". The CMA cost ``mean((|o|^2 - R2)^2) / R2^2`` of
+                              equalizer. RHO = 32 is the only setting off its reset value, in
+                              both builds. The CMA cost ``mean((|o|^2 - R2)^2) / R2^2`` of
                               each polarization over the last 400 output beats must stay below
                               0.02, where the noise alone gives about 0.004. The case runs 2,500
                               beats, and 5,000 at 12 lanes.
@@ -169,20 +168,22 @@ holds the bit-true and the float64 output of the case to the same limit, in both
 The model-only targets run in ``dv/eq/model/test_targets_model.py``, every one on the float64 and on the
 bit-true model:
 
-======================== ==================================================================================
-Test                     What it measures
-======================== ==================================================================================
-test_cma_acquisition     CMA from the centre spike on 100 random channels (DGD up to 0.5 symbol): settling
-                         time, final SNR and degenerate end states, and the channels that end with the
-                         outputs a symbol or more apart, with their DGD and row moves
-test_xy_phase            X-Y output phase difference at the end of the same 100 runs
-test_row_centring        X-Y delay at the end of 100 further random channels with DGD up to 0.3 symbol,
-                         and the row moves made by windows that end after the acquisition bound of 3,840
-                         beats, on these channels and on the tracking runs
-test_rotation_penalty    SNR penalty of a 50 krad/s rotation against a still polarization, CMA and AUTO
-test_dd_above_cma_16qam  DD against CMA in 16QAM at equal step
-test_dd_frequency_offset DD at frequency offsets up to ±Rs/8 with linewidth × T of 1e-4
-======================== ==================================================================================
+========================== ==================================================================================
+Test                       What it measures
+========================== ==================================================================================
+test_cma_acquisition       CMA from the centre spike on 100 random channels (DGD up to 0.5 symbol): settling
+                           time, final SNR and degenerate end states, and the channels that end with the
+                           outputs a symbol or more apart, with their DGD and row moves
+test_cma_acquisition_range CMA acquisition as in test_cma_acquisition on 100 random channels at each of two
+                           QPSK input levels, 32 and 48 LSB rms per axis at the symbol instants
+test_xy_phase              X-Y output phase difference at the end of the 100 runs of test_cma_acquisition
+test_row_centring          X-Y delay at the end of 100 further random channels with DGD up to 0.3 symbol,
+                           and the row moves made by windows that end after the acquisition bound of 3,840
+                           beats, on these channels and on the tracking runs
+test_rotation_penalty      SNR penalty of a 50 krad/s rotation against a still polarization, CMA and AUTO
+test_dd_above_cma_16qam    DD against CMA in 16QAM at equal step
+test_dd_frequency_offset   DD at frequency offsets up to ±Rs/8 with linewidth × T of 1e-4
+========================== ==================================================================================
 
 Every run has CTRL.XY_ALIGN and CTRL.CENTRE set, as after reset. ``make test`` records test_row_centring
 on its own (``eq_model/test_row_centring``) and the rest of the model's tests together.
@@ -285,3 +286,7 @@ coverage of ``rtl/eq`` against 90 percent, and checks the cover points of ``dv/e
 ``dv/eq/coverage_exclusions.txt`` holds no exclusion. ``make mutants`` plants each row of
 ``dv/eq/mutants.tsv``, a one-line RTL fault drawn by ``scripts/mutants.py``, in a copy of the RTL and runs the
 row's test against it.
+
+The top-level cases step only windows with an input power per beat between about 4,300 and 490,000 and a step
+shift of 4 or more. The step of weaker inputs, a step shift of 0 and the input power held at 2^20 - 1 are
+reached by the unit testbenches of the tap bank and the correlator only.

@@ -61,7 +61,7 @@ SETTINGS = {
     ADDR_CTRL: (0x3F, 0x30),
     ADDR_R2: (0xFFFF_FFFF, (2970 << 16) | 4050),
     ADDR_DD_LEVEL: (0xFFFF, (15 << 8) | 45),
-    ADDR_STEP: (0x0F1F_1F1F, (2 << 24) | (3 << 8) | 3),
+    ADDR_STEP: (0x0F1F_1F1F, (2 << 24) | (4 << 8) | 4),
     ADDR_WINDOW: (0xFF07, 16 << 8),
     ADDR_TRACK: (0x1F0F, (16 << 8) | 4),
     ADDR_TRACK_THRESHOLD: (0xF_FFFF, 64),
@@ -94,6 +94,10 @@ WINDOW_COUNT_MOD = 1 << 32
 ACC_WIDTH = 24
 ACC_UNITY = 1 << 22
 PHASE_MOD = 1 << 18
+# Step normalization: r = round(768 / (16.5 + f)) for the four bits f below the leading one of the input power
+STEP_TABLE = tuple((2 * 1536 + 33 + 2 * f) // (2 * (33 + 2 * f)) for f in range(16))
+STEP_GAIN = 1.5 * (1 << 22)
+INPUT_POWER_MAX = (1 << 20) - 1
 TRIG_COS, TRIG_SIN = (v.astype(float) for v in trig(np.arange(1024)))
 
 
@@ -651,7 +655,8 @@ class Equalizer:
         lam = (settings.step >> 16) & 0x1F
         h = self.H
         leak = self._rnd(h, lam) if lam else 0
-        h = self._sat(h - self._rnd(sums["g"] + leak, mu), ACC_WIDTH)
+        h = self._sat(h - self._normalized_step(sums["g"], self._mean(sums["pin"], log), mu, log)
+                      - self._rnd(leak, mu), ACC_WIDTH)
         self._reinit_flag = self._degenerate(settings, sums, log, px, py)
         n = self.taps
         if self._reinit_flag:
@@ -666,6 +671,15 @@ class Equalizer:
             h[2:4] = re + 1j * im
         assert h.shape == (4, n)
         return h
+
+    def _normalized_step(self, g, power, mu, log):
+        """rnd(r g, s) for a window of 2^log beats and input power P per beat, or 1.5 2^(22 - mu) g / (G P)."""
+        if self.float_mode:
+            return g * (STEP_GAIN / (1 << (mu + log)) / (power if power > 0 else 1.0))
+        power = min(max(int(power), 1), INPUT_POWER_MAX)
+        n = power.bit_length() - 1
+        f = ((power << 4) >> n) & 15
+        return self._rnd(g * float(STEP_TABLE[f]), max(n + mu + log - 17, 0))
 
     # Row centring
 

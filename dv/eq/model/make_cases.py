@@ -463,7 +463,7 @@ class Soak(Runner):
         eq = b.eq
         rng = self.rng
         resets = set(int(v) for v in rng.integers(200, self.channel_beats - 200, soak.get("resets", 6)))
-        b.write(em.ADDR_STEP, number(soak.get("step", 0x0200_0303)))
+        b.write(em.ADDR_STEP, number(soak.get("step", em.SETTINGS[em.ADDR_STEP][1])))
         while self.cursor < self.channel_beats:
             m = self.cursor
             if m in resets:
@@ -472,7 +472,7 @@ class Soak(Runner):
                 if kind == 0:
                     b.read(em.ADDR_STATUS)
                 elif kind == 1:
-                    b.write(em.ADDR_STEP, number(soak.get("step", 0x0200_0303)))
+                    b.write(em.ADDR_STEP, number(soak.get("step", em.SETTINGS[em.ADDR_STEP][1])))
                 else:
                     b.write(em.ADDR_CTRL, 0x18)
                 self.next_beat()

@@ -197,7 +197,7 @@ def test_tracker_and_cma_error_against_scalar_integers():
 def test_register_reset_values():
     eq = em.Equalizer(12)
     want = {em.ADDR_ID: 0x4551_5510, em.ADDR_CTRL: 0x30, em.ADDR_COMMAND: 0, em.ADDR_R2: (2970 << 16) | 4050,
-            em.ADDR_DD_LEVEL: (15 << 8) | 45, em.ADDR_STEP: 0x0200_0303, em.ADDR_WINDOW: 0x1000,
+            em.ADDR_DD_LEVEL: (15 << 8) | 45, em.ADDR_STEP: 0x0200_0404, em.ADDR_WINDOW: 0x1000,
             em.ADDR_TRACK: 0x1004, em.ADDR_TRACK_THRESHOLD: 64, em.ADDR_RING: (3100 << 16) | 1100,
             em.ADDR_LOS: 16, em.ADDR_FLOOR: 64, em.ADDR_RHO: 128, em.ADDR_CENTRE: 0x0406, em.ADDR_TAP_INDEX: 0,
             em.ADDR_TAP_RE: 0, em.ADDR_TAP_IM: 0, em.ADDR_STATUS: 0, em.ADDR_BEAT_COUNT: 0,
@@ -257,7 +257,7 @@ def test_strobes_masks_and_low_address_bits():
 def test_pending_span_and_report_beat():
     rng = np.random.default_rng(6)
     eq = em.Equalizer(12)
-    eq.write(em.ADDR_STEP, 0x0200_0303)
+    eq.write(em.ADDR_STEP, 0x0200_0404)
     run_beats(eq, rng, 63)
     assert not eq.pending and not eq.read(em.ADDR_STATUS)[0] & 0x10
     run_beats(eq, rng, 1)
@@ -314,7 +314,7 @@ def test_tap_write_refusal():
 def test_tap_reset_inside_and_outside_the_pending_span():
     rng = np.random.default_rng(8)
     eq = em.Equalizer(12)
-    eq.write(em.ADDR_STEP, 0x0200_0303)
+    eq.write(em.ADDR_STEP, 0x0200_0404)
     run_beats(eq, rng, 64)
     assert eq.pending
     before = eq.H.copy()
@@ -352,7 +352,7 @@ def test_settings_at_window_boundaries_and_auto():
 def test_reset_returns_everything():
     rng = np.random.default_rng(10)
     eq = em.Equalizer(12)
-    eq.write(em.ADDR_STEP, 0x0200_0303)
+    eq.write(em.ADDR_STEP, 0x0200_0404)
     run_beats(eq, rng, 200)
     eq.reset()
     fresh = em.Equalizer(12)
@@ -364,7 +364,7 @@ def test_reset_returns_everything():
 def test_los_holds_the_taps():
     rng = np.random.default_rng(11)
     eq = em.Equalizer(12)
-    eq.write(em.ADDR_STEP, 0x0210_0303)
+    eq.write(em.ADDR_STEP, 0x0210_0404)
     run_beats(eq, rng, 64 + em.K_UPDATE + 1)
     zero = np.zeros(24, dtype=complex)
     for _ in range(3 * 64):
@@ -376,6 +376,73 @@ def test_los_holds_the_taps():
     for _ in range(64):
         eq.beat(zero, zero)
     assert np.array_equal(eq.H, held)
+
+
+# Normalized step
+
+# Window input powers per beat: zero, the shift's knee and a power next to it for each mu up to 11, both
+# ends of the table, the specified input range and the largest sums
+STEP_POWERS = (0, 1, 2, 3, 15, 16, 17, 31, 127, 128, 129, 255, 2047, 2048, 3071, 65535, 65536, 100000, 262144,
+               (1 << 20) - 1, 1 << 20)
+
+
+def test_step_table_ends():
+    assert em.STEP_TABLE[0] == 47 and em.STEP_TABLE[15] == 24
+    assert all(a > b for a, b in zip(em.STEP_TABLE, em.STEP_TABLE[1:]))
+
+
+def scalar_step(h, g, power, mu, lam):
+    """One part of one tap stepped with Python integers."""
+    def rnd_int(v, s):
+        return (v + (1 << (s - 1))) >> s if s else v
+
+    p = min(max(power, 1), (1 << 20) - 1)
+    n = p.bit_length() - 1
+    f = ((p << 4) >> n) & 15
+    r = (2 * 1536 + 33 + 2 * f) // (2 * (33 + 2 * f))  # round(768 / (16.5 + f))
+    leak = rnd_int(h, lam) if lam else 0
+    value = h - rnd_int(r * g, max(n + mu - 11, 0)) - rnd_int(leak, mu)
+    return max(-(1 << 23), min((1 << 23) - 1, value))
+
+
+def step_window(float_mode, rng, power, mu, lam, dd, log=6):
+    """Taps, gradient and the update of one CMA or DD window of the given input power, with no turn."""
+    eq = em.Equalizer(12, float_mode=float_mode)
+    settings = eq._settings_now()
+    settings.ctrl = em.MODE_DD if dd else em.MODE_CMA
+    settings.dd = dd
+    settings.rho = 0
+    settings.step = (lam << 16) | ((mu if dd else 31 - mu) << 8) | (31 - mu if dd else mu)
+    h = rng.integers(-(1 << 23), 1 << 23, (4, em.TAPS, 2)).astype(float)
+    g = rng.integers(-(1 << 31), 1 << 31, (4, em.TAPS, 2)).astype(float)
+    eq.H = h[..., 0] + 1j * h[..., 1]
+    sums = {"g": g[..., 0] + 1j * g[..., 1], "pin": float((power << log) + rng.integers(0, 1 << log)),
+            "delta": 0.0, "c": np.zeros(3, dtype=complex)}
+    return eq, sums, eq._step(settings, sums, log, 1000, 1000)
+
+
+@pytest.mark.parametrize("dd", (False, True))
+def test_normalized_step_against_scalar_integers(dd):
+    rng = np.random.default_rng(31 + dd)
+    for power in STEP_POWERS:
+        for mu, lam in ((0, 0), (4, 0), (4, 9), (7, 1), (11, 0), (20, 31), (31, 0)):
+            eq, sums, stepped = step_window(False, rng, power, mu, lam, dd)
+            for f in range(4):
+                for k in range(em.TAPS):
+                    h, g = eq.H[f, k], sums["g"][f, k]
+                    want = complex(scalar_step(int(h.real), int(g.real), power, mu, lam),
+                                   scalar_step(int(h.imag), int(g.imag), power, mu, lam))
+                    assert stepped[f, k] == want, (power, mu, lam, f, k)
+
+
+def test_float_step_divides_by_the_input_power():
+    rng = np.random.default_rng(33)
+    for power in STEP_POWERS:
+        for mu, lam in ((4, 0), (4, 9), (11, 2)):
+            eq, sums, stepped = step_window(True, rng, power, mu, lam, False)
+            mean = sums["pin"] / 64 or 1.0
+            want = eq.H - sums["g"] * 1.5 * 2.0 ** (16 - mu) / mean - (eq.H / 2.0 ** lam if lam else 0) / 2.0 ** mu
+            assert np.allclose(stepped, want, rtol=1e-12, atol=1e-6)
 
 
 # Float and bit-true forms
@@ -393,7 +460,7 @@ def test_float_and_bit_true_agree_on_a_noise_free_channel():
     results = []
     for float_mode in (False, True):
         eq = em.Equalizer(lanes, float_mode=float_mode)
-        eq.write(em.ADDR_STEP, 0x0200_0303)
+        eq.write(em.ADDR_STEP, 0x0200_0404)
         outs = []
         for m in range(beats):
             span = slice(2 * lanes * m, 2 * lanes * (m + 1))
@@ -414,7 +481,7 @@ def test_float_and_bit_true_agree_on_a_noise_free_channel():
 CTRL_XY_ALIGN = 0x10
 CTRL_FREEZE = 0x08
 CTRL_CENTRE = 0x20
-STEP_STILL = 0x0000_1F1F  # steps of 2^-31 round to zero, so only centring moves the taps
+STEP_STILL = 0x0000_1F1F  # steps of 1.5 2^-15 g / P round to zero, so only centring moves the taps
 XX, XY, YX, YY = range(4)
 
 
@@ -490,8 +557,8 @@ def test_centring_moves_the_y_row_towards_the_x_row(direction, float_mode):
     to_report(eq, rng)
     run_beats(eq, rng, 1, 40)
     assert eq.trace[0]["move"] == ("y", direction)
-    # the float form's step of 2^-31 is not rounded away
-    assert np.allclose(eq.H, moved(before, (YX, YY), direction), rtol=0, atol=1e-3)
+    # the float form's step of 1.5 2^-15 g / P is not rounded away
+    assert np.allclose(eq.H, moved(before, (YX, YY), direction), rtol=0, atol=1e-2)
     assert eq.read(em.ADDR_SHIFT_COUNT) == (1, 0)
     assert eq.read(em.ADDR_CENTROID) == (((512 * direction) & 0xFFFF) << 16, 0)
     # in line now, so the next window keeps the rows

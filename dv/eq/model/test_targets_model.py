@@ -21,10 +21,10 @@ LANES = 48  # the targets are those of the full build
 JOBS = int(os.environ.get("CPR_EQ_TARGET_JOBS", "8"))
 MODELS = {"float64": True, "bit-true": False}
 
-# Register settings under which the targets are met. RHO is lowered from its reset value of 128, which
-# catches only stronger correlations.
-STEP_MU3 = (2 << 24) | (3 << 8) | 3
-SETTINGS = {"STEP": STEP_MU3, "RHO": 32}
+# Register settings under which the targets are met: the reset values, with RHO lowered from 128, which
+# catches only stronger correlations
+STEP_RESET = em.SETTINGS[em.ADDR_STEP][1]
+SETTINGS = {"STEP": STEP_RESET, "RHO": 32}
 CTRL_CMA = 0x30  # X-Y alignment and row centring on, as after reset
 CTRL_DD = 0x31
 CTRL_AUTO = 0x32
@@ -38,6 +38,10 @@ TAIL_BEATS = 1280
 SNR_DB = 15.0
 SNR_MARGIN_DB = 1.5  # converged SNR at least SNR_DB minus this, metric losses included
 XY_BOUND_DEG = 3.0
+# Input levels in LSB rms per axis at the symbol instants, QPSK: the project's level, and the ends of the
+# range over which the reset step must adapt
+ACQUIRE_LEVEL = ch.DEFAULT_AMPLITUDE
+RANGE_LEVELS = (32.0, 48.0)
 LINEWIDTH_T = 1e-4
 FREQ_MAX = 1 / 8
 
@@ -155,6 +159,7 @@ def run_job(job):
 # Groups of runs each test reads, so that a run of some tests (pytest -k) makes only their runs
 NEEDS = {
     "test_cma_acquisition": ("acquisition",), "test_xy_phase": ("acquisition",),
+    "test_cma_acquisition_range": ("range",),
     "test_row_centring": ("centring", "rotation"), "test_rotation_penalty": ("rotation",),
     "test_dd_above_cma_16qam": ("qam",), "test_dd_frequency_offset": ("frequency",),
 }
@@ -185,16 +190,16 @@ def results(group):
 
 # Acquisition from the centre spike
 
-def acquisition_channel(seed, beats):
+def acquisition_channel(seed, beats, level=ACQUIRE_LEVEL):
     rng = np.random.default_rng([seed, 7])
     return ch.generate(beats, LANES, seed, snr_db=SNR_DB, linewidth_t=LINEWIDTH_T,
-                       freq_offset=float(rng.uniform(-FREQ_MAX, FREQ_MAX)))
+                       freq_offset=float(rng.uniform(-FREQ_MAX, FREQ_MAX)), input_amplitude=level)
 
 
 def acquire_one(job):
-    seed, float_mode = job
+    seed, float_mode, level = job
     beats = ACQUIRE_BEATS + TAIL_BEATS
-    chan = acquisition_channel(seed, beats)
+    chan = acquisition_channel(seed, beats, level)
     out_x, out_y, eq = run_model(chan, float_mode, dict(SETTINGS, CTRL=CTRL_CMA))
     start = len(out_x) - LANES * TAIL_BEATS
     result = mt.measure(out_x, out_y, chan["sym_x"], chan["sym_y"], start=start)
@@ -205,26 +210,32 @@ def acquire_one(job):
     return {"seed": seed, "settle": settle, "final": result["final_db"], "snr": result["snr"],
             "degenerate": result["degenerate"], "xy": result["xy_deg"], "acquired": acquired, "events": events,
             "dgd": chan["params"]["dgd"], "cd": chan["params"]["cd"], "skew": skew_of(result),
-            "moves": moves_of(eq), "gap": centroid_gap(eq)}
+            "moves": moves_of(eq), "gap": centroid_gap(eq), "clip": chan["clip_fraction"]}
 
 
-def acquisition(model):
-    found = results("acquisition")
-    return [found[(seed, MODELS[model])] for seed in range(CHANNELS)]
+def acquisition(model, group="acquisition", level=ACQUIRE_LEVEL):
+    found = results(group)
+    return [found[(seed, MODELS[model], level)] for seed in range(CHANNELS)]
+
+
+def show_acquisition(model, level, results):
+    acquired = sum(r["acquired"] for r in results)
+    degenerate = [r["seed"] for r in results if r["degenerate"]]
+    settle = np.array([r["settle"] for r in results])
+    final = np.array([r["final"] for r in results])
+    print(f"\n{model} at {level:.1f} LSB rms per axis: acquired within {ACQUIRE_BEATS} beats on {acquired} of "
+          f"{CHANNELS} channels (at least {ACQUIRED_MIN}), degenerate {len(degenerate)} {degenerate}")
+    print(f"  settle beats median {np.median(settle):.0f}, 99th {np.sort(settle)[-2]:.0f}, max {settle.max():.0f}; "
+          f"final SNR min {final.min():.2f} median {np.median(final):.2f} dB at {SNR_DB} dB; "
+          f"reloads and reinitializations {sum(r['events'] for r in results)}; "
+          f"clipped input samples up to {max(r['clip'] for r in results):.2%}")
+    return acquired, degenerate
 
 
 @pytest.mark.parametrize("model", list(MODELS))
 def test_cma_acquisition(model):
     results = acquisition(model)
-    acquired = sum(r["acquired"] for r in results)
-    degenerate = [r["seed"] for r in results if r["degenerate"]]
-    settle = np.array([r["settle"] for r in results])
-    final = np.array([r["final"] for r in results])
-    print(f"\n{model}: acquired within {ACQUIRE_BEATS} beats on {acquired} of {CHANNELS} channels "
-          f"(at least {ACQUIRED_MIN}), degenerate {len(degenerate)} {degenerate}")
-    print(f"  settle beats median {np.median(settle):.0f}, 99th {np.sort(settle)[-2]:.0f}, max {settle.max():.0f}; "
-          f"final SNR min {final.min():.2f} median {np.median(final):.2f} dB at {SNR_DB} dB; "
-          f"reloads and reinitializations {sum(r['events'] for r in results)}")
+    acquired, degenerate = show_acquisition(model, ACQUIRE_LEVEL, results)
     skewed = [r for r in results if r["skew"]]
     moves = [m for r in results for m in r["moves"]]
     print(f"  X and Y outputs a symbol or more apart at the end on {len(skewed)} channels, "
@@ -237,6 +248,21 @@ def test_cma_acquisition(model):
     for r in results:
         if r["moves"] and not r["skew"]:
             print(f"  moved: seed {r['seed']} dgd {r['dgd']:.2f} moves {show_moves(r['moves'])}")
+    for r in results:
+        if not r["acquired"]:
+            print(f"  missed: seed {r['seed']} settle {r['settle']:.0f} final {r['final']:.2f} dB "
+                  f"degenerate {r['degenerate']} dgd {r['dgd']:.2f} cd {r['cd']:.2f}")
+    assert not degenerate
+    assert acquired >= ACQUIRED_MIN
+
+
+@pytest.mark.parametrize("level", RANGE_LEVELS, ids=lambda level: f"{level:g}lsb")
+@pytest.mark.parametrize("model", list(MODELS))
+def test_cma_acquisition_range(model, level):
+    results = acquisition(model, "range", level)
+    acquired, degenerate = show_acquisition(model, level, results)
+    xy = np.array([abs(r["xy"]) for r in results if not r["degenerate"]])
+    print(f"  converged X-Y phase difference |max| {xy.max():.2f} deg, median {np.median(xy):.2f}")
     for r in results:
         if not r["acquired"]:
             print(f"  missed: seed {r['seed']} settle {r['settle']:.0f} final {r['final']:.2f} dB "
@@ -371,7 +397,8 @@ def qam_one(job):
 @pytest.mark.parametrize("model", list(MODELS))
 def test_dd_above_cma_16qam(model):
     snr = results("qam")
-    print(f"\n{model}: 16QAM at 25 dB, MU_CMA = MU_DD = 3, SNR over the last {MEASURE_BEATS} beats")
+    print(f"\n{model}: 16QAM at 25 dB, MU_CMA {STEP_RESET & 0x1F}, MU_DD {(STEP_RESET >> 8) & 0x1F}, SNR over "
+          f"the last {MEASURE_BEATS} beats")
     gaps = []
     for seed in DD_SEEDS:
         cma = snr[(seed, MODELS[model], "cma")]
@@ -428,7 +455,9 @@ dd_freq_one.beats = DD_BEATS
 def plan():
     models = list(MODELS.values())
     return [
-        ("acquisition", acquire_one, [(seed, f) for f in models for seed in range(CHANNELS)]),
+        ("acquisition", acquire_one, [(seed, f, ACQUIRE_LEVEL) for f in models for seed in range(CHANNELS)]),
+        ("range", acquire_one, [(seed, f, level) for f in models for level in RANGE_LEVELS
+                                for seed in range(CHANNELS)]),
         ("centring", centring_one, [(seed, f) for f in models for seed in CENTRING_SEEDS]),
         ("rotation", rotation_one, [(seed, f, mode, rate) for f in models for seed in DD_SEEDS
                                     for mode in ("cma", "dd") for rate in (0.0, POL_RATE)]),
