@@ -34,7 +34,7 @@ WINDOW_FIELDS = SETTINGS_FIELDS + [("dd", 1), ("window_log", 4)]
 WINDOW_BITS = sum(width for _, width in WINDOW_FIELDS)
 
 SETTINGS_RESET = {"mode": 0, "mod_16qam": 0, "freeze": 0, "xy_align": 1, "centre": 1, "r2_qpsk": 4050,
-                  "r2_16qam": 2970, "level_qpsk": 45, "level_16qam": 15, "mu_cma": 3, "mu_dd": 3, "lambda": 0,
+                  "r2_16qam": 2970, "level_qpsk": 45, "level_16qam": 15, "mu_cma": 4, "mu_dd": 4, "lambda": 0,
                   "xy_shift": 2, "cma_shift": 16, "glog": 0, "auto_windows": 16, "freq_smooth": 4,
                   "track_threshold": 64, "ring_inner": 1100, "ring_outer": 3100, "los_threshold": 16,
                   "floor_threshold": 64, "rho": 128, "centre_tc": 6, "centre_td": 4, "dd": 0, "window_log": 6}

@@ -9,6 +9,7 @@ SAMPLE_WIDTH = 8
 ERROR_WIDTH = 8
 GRAD_WIDTH = 32
 POWER_WIDTH = 32
+INPUT_POWER_WIDTH = 20
 ANGLE_WIDTH = 16
 FILTERS = 4
 SUBSET_SPACING = 6
@@ -163,6 +164,7 @@ def window_result(window, lanes, taps, previous):
         "reinit": int(not frozen and not los and not low and degenerate),
         "dtheta": delta >> g,
         "error_power": error_power,
+        "input_power": min(mean_in, (1 << INPUT_POWER_WIDTH) - 1),
         "omega": omega,
         "grad": grad,
         # for choosing thresholds
@@ -194,7 +196,7 @@ def csample(rng, scale):
 def random_beat(rng, lanes, taps, kind, turn):
     subset = 2 * (lanes // SUBSET_SPACING)
     samples = 2 * lanes + taps - 2
-    input_scale = 2 if kind == "los" else 128
+    input_scale = {"los": 2, "silent": 0}.get(kind, 128)
     beat = {
         "x": [csample(rng, input_scale) for _ in range(samples)],
         "y": [csample(rng, input_scale) for _ in range(samples)],
@@ -384,6 +386,8 @@ def build(rng, lanes, taps, count):
     # Degenerate runs first and now and then, so that the skip after a reinitialization shows
     runs = {0: "degen_0", 1: "degen_plus", 2: "degen_minus", 20: "degen_plus", 21: "degen_plus",
             22: "degen_minus", 23: "degen_0", 30: "degen_minus", 31: "degen_0", 32: "degen_0"}
+    # A window without input that is no loss of signal, whose input power of 0 the tap bank reads as 1
+    runs[5] = "silent"
     # The compare at equality and one LSB above it at each lag, and the skip after a move. A window
     # that must reach the compare follows one that neither reinitialized nor moved.
     runs.update({39: "step", 40: "equal_0", 41: "above_0", 42: "step_moved", 43: "degen_0",
@@ -501,6 +505,7 @@ def main():
                 hex_word(result["reinit"], 1),
                 hex_word(result["dtheta"], ANGLE_WIDTH),
                 hex_word(result["error_power"], POWER_WIDTH),
+                hex_word(result["input_power"], INPUT_POWER_WIDTH),
                 hex_word(result["omega"], ANGLE_WIDTH),
                 hex_word(pack_complex(grad, GRAD_WIDTH), 2 * GRAD_WIDTH * len(grad)),
             ]) + "\n")

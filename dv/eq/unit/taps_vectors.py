@@ -8,6 +8,7 @@ ACC_WIDTH = 24
 GRAD_WIDTH = 32
 TAP_WIDTH = 12
 POWER_WIDTH = 32
+INPUT_POWER_WIDTH = 20
 ANGLE_WIDTH = 16
 FILTERS = 4
 XX, XY, YX, YY = 0, 1, 2, 3
@@ -21,6 +22,8 @@ CENTROID_WIDTH = 16
 ACC_MAX = (1 << (ACC_WIDTH - 1)) - 1
 ACC_MIN = -(1 << (ACC_WIDTH - 1))
 UNITY = 1 << 22
+# Step normalization: r for the four bits below the leading one of the window's input power
+STEP_TABLE = tuple((2 * 1536 + 33 + 2 * f) // (2 * (33 + 2 * f)) for f in range(16))  # round(768 / (16.5 + f))
 
 
 def sat(value, bits):
@@ -65,13 +68,17 @@ def form_update(bank, grad, result, taps):
         return spike(taps)
     mu = result["mu_dd"] if result["dd"] else result["mu_cma"]
     lam = result["lambda"]
+    power = max(result["input_power"], 1)
+    n = power.bit_length() - 1
+    reciprocal = STEP_TABLE[((power << 4) >> n) & 15]
+    shift = max(n + mu + result["window_log"] - 17, 0)
     stepped = [[None] * taps for _ in range(FILTERS)]
     for f in range(FILTERS):
         for k in range(taps):
             parts = []
             for h, g in zip(bank[f][k], grad[f][k]):
                 leak = 0 if lam == 0 else rnd(h, lam)
-                parts.append(sat(h - rnd(g + leak, mu), ACC_WIDTH))
+                parts.append(sat(h - rnd(reciprocal * g, shift) - rnd(leak, mu), ACC_WIDTH))
             stepped[f][k] = tuple(parts)
     if result["reinit"]:
         for k in range(taps):
@@ -206,6 +213,9 @@ def random_result(rng, frozen, taps):
         "dtheta": rng.choice([-(1 << 15), (1 << 15) - 1, rng.randint(-(1 << 15), (1 << 15) - 1),
                               rng.randint(-300, 300)]),
         "error_power": rng.getrandbits(POWER_WIDTH),
+        "window_log": rng.randint(6, 10),
+        "input_power": rng.choice([0, 1, rng.randint(2, 1 << 11), rng.randint(1 << 14, 1 << 19),
+                                   rng.getrandbits(INPUT_POWER_WIDTH), (1 << INPUT_POWER_WIDTH) - 1]),
         "omega": rng.randint(-(1 << 15), (1 << 15) - 1),
         "grad": grad,
     }
@@ -350,6 +360,10 @@ def centre_result(rng, case, taps):
         "reinit": int(flags == "reinit"),
         "dtheta": rng.randint(-3000, 3000) if step else 0,
         "error_power": rng.getrandbits(POWER_WIDTH),
+        # A strong input keeps the step below a tap LSB, so that the profile stays as written
+        "window_log": rng.randint(6, 10),
+        "input_power": rng.randint(1 << 16, (1 << INPUT_POWER_WIDTH) - 1) if step else
+        rng.getrandbits(INPUT_POWER_WIDTH),
         "omega": rng.randint(-(1 << 15), (1 << 15) - 1),
         "grad": grad,
     }
@@ -593,10 +607,11 @@ def check_cases(outcomes, setups, taps):
             assert sums[0] == sums[1], (case["name"], sums)
 
 
-RESULT_FIELDS = (("freeze", 1), ("dd", 1), ("mu_cma", 5), ("mu_dd", 5), ("lambda", 5), ("xy_shift", 4),
+RESULT_FIELDS = (("freeze", 1), ("dd", 1), ("window_log", 4), ("mu_cma", 5), ("mu_dd", 5), ("lambda", 5), ("xy_shift", 4),
                  ("xy_align", 1), ("centre", 1), ("centre_tc", CENTRE_LIMIT_WIDTH),
                  ("centre_td", CENTRE_LIMIT_WIDTH), ("los", 1), ("reload", 1), ("reinit", 1),
-                 ("dtheta", ANGLE_WIDTH), ("error_power", POWER_WIDTH), ("omega", ANGLE_WIDTH))
+                 ("dtheta", ANGLE_WIDTH), ("error_power", POWER_WIDTH), ("input_power", INPUT_POWER_WIDTH),
+                 ("omega", ANGLE_WIDTH))
 
 
 def main():

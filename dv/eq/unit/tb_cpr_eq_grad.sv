@@ -43,6 +43,7 @@ module tb_cpr_eq_grad;
     logic reinit;
     logic signed [AngleWidth-1:0] dtheta;
     logic [PowerWidth-1:0] error_power;
+    logic [InputPowerWidth-1:0] input_power;
     angle_t omega;
   } outcome_t;
 
@@ -125,6 +126,7 @@ module tb_cpr_eq_grad;
     logic reinit;
     logic [AngleWidth-1:0] dtheta;
     logic [PowerWidth-1:0] error_power;
+    logic [InputPowerWidth-1:0] input_power;
     logic [AngleWidth-1:0] omega;
     logic [$bits(samples_t)-1:0] x_word;
     logic [$bits(samples_t)-1:0] y_word;
@@ -147,7 +149,7 @@ module tb_cpr_eq_grad;
     )) begin
       fields = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           window_log,
           dd,
           mode,
@@ -162,6 +164,7 @@ module tb_cpr_eq_grad;
           reinit,
           dtheta,
           error_power,
+          input_power,
           omega,
           grad_word
       );
@@ -171,9 +174,10 @@ module tb_cpr_eq_grad;
           reinit: reinit,
           dtheta: dtheta,
           error_power: error_power,
+          input_power: input_power,
           omega: omega
       };
-      if (fields == 16) begin
+      if (fields == 17) begin
         if (window_count == MaxWindows) $fatal(1, "too many windows");
         for (int unsigned b = 0; b < $bits(window_settings_t); b += 32) begin
           settings[b+:32] = random_word();
@@ -339,6 +343,7 @@ module tb_cpr_eq_grad;
     want.reinit = outcomes[w].reinit;
     want.dtheta = outcomes[w].dtheta;
     want.error_power = outcomes[w].error_power;
+    want.input_power = outcomes[w].input_power;
     want.omega = outcomes[w].omega;
     if (result.window !== want.window) report($sformatf("window %0d: settings differ", w));
     if ({result.los, result.reload, result.reinit} !== {want.los, want.reload, want.reinit}) begin
@@ -359,6 +364,10 @@ module tb_cpr_eq_grad;
     if (result.error_power !== want.error_power) begin
       report($sformatf(
              "window %0d: error power %0d, expected %0d", w, result.error_power, want.error_power));
+    end
+    if (result.input_power !== want.input_power) begin
+      report($sformatf(
+             "window %0d: input power %0d, expected %0d", w, result.input_power, want.input_power));
     end
     if (result.omega !== want.omega) begin
       report($sformatf("window %0d: omega %0d, expected %0d", w, result.omega, want.omega));

@@ -183,7 +183,7 @@ module tb_cpr_eq_regs;
       OffCtrl: return 32'h30;
       OffR2: return (32'd2970 << 16) | 32'd4050;
       OffDdLevel: return (32'd15 << 8) | 32'd45;
-      OffStep: return (32'd2 << 24) | (32'd3 << 8) | 32'd3;
+      OffStep: return (32'd2 << 24) | (32'd4 << 8) | 32'd4;
       OffWindow: return 32'd16 << 8;
       OffTrack: return (32'd16 << 8) | 32'd4;
       OffTrackThreshold: return 32'd64;
@@ -606,7 +606,7 @@ module tb_cpr_eq_regs;
     expect_read(OffShiftCount, 32'h0, "SHIFT_COUNT reset");
     expect_read(OffCentroid, 32'h0, "CENTROID reset");
     expect_read(OffR2, 32'h0b9a_0fd2, "R2 reset");
-    expect_read(OffStep, 32'h0200_0303, "STEP reset");
+    expect_read(OffStep, 32'h0200_0404, "STEP reset");
     expect_read(OffRing, 32'h0c1c_044c, "RING reset");
 
     // All registers with all strobe patterns

@@ -113,6 +113,7 @@ module tb_cpr_eq_taps;
     int code;
     logic freeze;
     logic dd;
+    logic [3:0] window_log;
     logic [4:0] mu_cma;
     logic [4:0] mu_dd;
     logic [4:0] lambda;
@@ -126,6 +127,7 @@ module tb_cpr_eq_taps;
     logic reinit;
     logic [AngleWidth-1:0] dtheta;
     logic [PowerWidth-1:0] error_power;
+    logic [InputPowerWidth-1:0] input_power;
     logic [AngleWidth-1:0] omega;
     logic [$bits(grad_bank_t)-1:0] grad_word;
     step_t step;
@@ -167,9 +169,10 @@ module tb_cpr_eq_taps;
       if (code == "R") begin
         fields = $fscanf(
             fd,
-            " %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+            " %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
             freeze,
             dd,
+            window_log,
             mu_cma,
             mu_dd,
             lambda,
@@ -183,16 +186,18 @@ module tb_cpr_eq_taps;
             reinit,
             dtheta,
             error_power,
+            input_power,
             omega,
             grad_word
         );
-        if (fields != 17) $fatal(1, "unparsed result line before cycle %0d", step_count);
+        if (fields != 19) $fatal(1, "unparsed result line before cycle %0d", step_count);
         if (result_count == MaxResults) $fatal(1, "too many results");
         for (int unsigned b = 0; b < $bits(window_result_t); b += 32) begin
           value[b+:32] = random_word();
         end
         value.window.settings.freeze = freeze;
         value.window.dd = dd;
+        value.window.window_log = window_log;
         value.window.settings.mu_cma = mu_cma;
         value.window.settings.mu_dd = mu_dd;
         value.window.settings.lambda = lambda;
@@ -206,6 +211,7 @@ module tb_cpr_eq_taps;
         value.reinit = reinit;
         value.dtheta = dtheta;
         value.error_power = error_power;
+        value.input_power = input_power;
         value.omega = omega;
         results[result_count] = value;
         grads[result_count] = grad_word;
