@@ -13,6 +13,9 @@ adapt: mode prove
 moves: mode prove
 cover: mode cover
 cover: depth 130
+# The traces are simulated from their witness files. With the step's datapath in the cone, the solver took
+# about 4 minutes to write each 65-step trace itself, which put the run past its time limit.
+cover: vcd_sim on
 
 [engines]
 prove: abc pdr

@@ -192,20 +192,24 @@ module tb_cpr_eq_fv;
   end
 
   // Tap bank inputs as the correlator and the registers drive them, with one result a window, 45 to 47
-  // advancing cycles after its last beat as in the pipeline, and tap writes only outside a pending span
+  // advancing cycles after its last beat as in the pipeline, and tap writes only outside a pending span. The
+  // result carries its window's freeze and length, because the step's shift adds log2 G and is only wide
+  // enough for the lengths that the ingress gives.
   localparam int unsigned ResultDelay = LatencyIngress + LatencyFir + LatencyError + LatencyGrad;
 
   logic result_owed = 1'b0;
   logic owed_freeze = 1'b0;
+  logic [3:0] owed_window_log = 4'(WindowLogMin);
   int unsigned result_delay = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_owed <= 1'b0;
     end else if (u_bank.accept_last) begin
-      result_owed  <= 1'b1;
-      owed_freeze  <= u_bank.window.settings.freeze;
-      result_delay <= ResultDelay + $urandom % 3;
+      result_owed     <= 1'b1;
+      owed_freeze     <= u_bank.window.settings.freeze;
+      owed_window_log <= u_bank.window.window_log;
+      result_delay    <= ResultDelay + $urandom % 3;
     end else if (result_owed && bank_advance) begin
       if (result_delay == 1) begin
         result_owed <= 1'b0;
@@ -228,6 +232,7 @@ module tb_cpr_eq_fv;
     bank_settings = s;
     result_valid = result_owed && result_delay == 1 && bank_advance;
     r.window.settings.freeze = owed_freeze;
+    r.window.window_log = owed_window_log;
     result = r;
     for (int f = 0; f < Filters; f++) begin
       for (int k = 0; k < BankTaps; k++) begin
