@@ -321,7 +321,8 @@ synth:
 GLS_DIR ?= $(BUILD)/gls
 GLS_SYNTH_DIR ?= $(GLS_DIR)/synth
 GLS_NETLIST ?= $(GLS_SYNTH_DIR)/$(top_layout).v
-GLS_CASES ?= noise_free_qpsk reset_mid_traffic restart_mid_traffic backpressure_random qam16_basic frame_starts
+GLS_CASES ?= noise_free_qpsk reset_mid_traffic restart_mid_traffic backpressure_random qam16_basic frame_starts \
+  reset_held_transfers
 GLS_TIMEOUT ?= 1800
 GLS_FILES = $(GLS_NETLIST) -F dv/gls/gls.f
 GLS_RTL_FILES = +define+CPR_TB_LAYOUT -F $(list_layout) -F $(TB_LIST)
@@ -727,7 +728,7 @@ eq-equiv:
 EQ_GLS_DIR ?= $(EQ_BUILD)/gls
 EQ_GLS_NETLIST ?= $(EQ_PNR_DIR)/synth/$(top_eq_layout).v
 EQ_GLS_CASES ?= centre_spike_back_to_back reset_mid_traffic reset_under_backpressure gap_stall_same_a \
-  register_map cma_acquire_qpsk
+  register_map cma_acquire_qpsk reset_fall_mid_transfer cma_unity_gain
 EQ_GLS_TIMEOUT ?= 3600
 EQ_GLS_MONITOR := dv/eq/gls/cpr_eq_gls_monitor.sv
 EQ_GLS_FILES = $(EQ_GLS_NETLIST) -F dv/eq/gls/gls.f
@@ -955,7 +956,7 @@ cd-equiv:
 CD_GLS_DIR ?= $(CD_BUILD)/gls
 CD_GLS_NETLIST ?= $(CD_PNR_DIR)/synth/$(top_cd_layout).v
 CD_GLS_CASES ?= reset_state_pure_delay reset_mid_traffic reset_under_backpressure register_map apply_with_beat \
-  gap_stall_same_a
+  gap_stall_same_a reset_transfers_across_fall
 CD_GLS_TIMEOUT ?= 3600
 CD_GLS_MONITOR ?= dv/cd/gls/cpr_cd_gls_monitor.sv
 CD_GLS_LIST ?= dv/cd/gls/gls.f
