@@ -614,13 +614,15 @@ eq-test-targets:
 	  $(RECORD) eq_top/targets -- sh -c 'echo "no case with targets in $(EQ_CASES)"; exit 1' || true; fi; \
 	for name in $$names; do $(RECORD) eq_top/$$name/target -- $(EQ_TARGETS) $(EQ_CASES)/$$name || true; done
 
-# The X-Y delay target is recorded on its own, so that it can be listed as a known issue without hiding the
-# other model checks
+# The X-Y delay target and the 12-lane acquisition are recorded on their own, so that either can be listed as a
+# known issue without hiding the other model checks
 eq-test-model:
 	-@$(RESULTS) run --quiet --timeout $(EQ_MODEL_TIMEOUT) eq_model/test_model -- $(PYTHON) -m pytest -q -s \
-	  -p no:cacheprovider -k 'not test_row_centring' $(EQ_MODEL_TESTS)
+	  -p no:cacheprovider -k 'not test_row_centring and not test_cma_acquisition_layout' $(EQ_MODEL_TESTS)
 	-@$(RESULTS) run --quiet --timeout $(EQ_MODEL_TIMEOUT) eq_model/test_row_centring -- $(PYTHON) -m pytest -q \
 	  -s -p no:cacheprovider -k test_row_centring $(EQ_MODEL_TESTS)
+	-@$(RESULTS) run --quiet --timeout $(EQ_MODEL_TIMEOUT) eq_model/test_acquisition_layout -- $(PYTHON) -m pytest \
+	  -q -s -p no:cacheprovider -k test_cma_acquisition_layout $(EQ_MODEL_TESTS)
 
 eq-test-units:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(EQ_UNIT_NAMES:%=eq-unit-%)

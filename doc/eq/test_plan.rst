@@ -168,22 +168,24 @@ holds the bit-true and the float64 output of the case to the same limit, in both
 The model-only targets run in ``dv/eq/model/test_targets_model.py``, every one on the float64 and on the
 bit-true model:
 
-========================== ==================================================================================
-Test                       What it measures
-========================== ==================================================================================
-test_cma_acquisition       CMA from the centre spike on 100 random channels (DGD up to 0.5 symbol): settling
-                           time, final SNR and degenerate end states, and the channels that end with the
-                           outputs a symbol or more apart, with their DGD and row moves
-test_cma_acquisition_range CMA acquisition as in test_cma_acquisition on 100 random channels at each of two
-                           QPSK input levels, 32 and 48 LSB rms per axis at the symbol instants
-test_xy_phase              X-Y output phase difference at the end of the 100 runs of test_cma_acquisition
-test_row_centring          X-Y delay at the end of 100 further random channels with DGD up to 0.3 symbol,
-                           and the row moves made by windows that end after the acquisition bound of 3,840
-                           beats, on these channels and on the tracking runs
-test_rotation_penalty      SNR penalty of a 50 krad/s rotation against a still polarization, CMA and AUTO
-test_dd_above_cma_16qam    DD against CMA in 16QAM at equal step
-test_dd_frequency_offset   DD at frequency offsets up to ±Rs/8 with linewidth × T of 1e-4
-========================== ==================================================================================
+============================ ==================================================================================
+Test                         What it measures
+============================ ==================================================================================
+test_cma_acquisition         CMA from the centre spike on 100 random channels (DGD up to 0.5 symbol): settling
+                             time, final SNR and degenerate end states, and the channels that end with the
+                             outputs a symbol or more apart, with their DGD and row moves
+test_cma_acquisition_range   CMA acquisition as in test_cma_acquisition on 100 random channels at each of two
+                             QPSK input levels, 32 and 48 LSB rms per axis at the symbol instants
+test_cma_acquisition_layout  The same in the 12-lane build at 32, 45 and 48 LSB rms per axis, recorded on its
+                             own as ``eq_model/test_acquisition_layout``
+test_xy_phase                X-Y output phase difference at the end of the 100 runs of test_cma_acquisition
+test_row_centring            X-Y delay at the end of 100 further random channels with DGD up to 0.3 symbol,
+                             and the row moves made by windows that end after the acquisition bound of 3,840
+                             beats, on these channels and on the tracking runs
+test_rotation_penalty        SNR penalty of a 50 krad/s rotation against a still polarization, CMA and AUTO
+test_dd_above_cma_16qam      DD against CMA in 16QAM at equal step
+test_dd_frequency_offset     DD at frequency offsets up to ±Rs/8 with linewidth × T of 1e-4
+============================ ==================================================================================
 
 Every run has CTRL.XY_ALIGN and CTRL.CENTRE set, as after reset. ``make test`` records test_row_centring
 on its own (``eq_model/test_row_centring``) and the rest of the model's tests together.

@@ -42,6 +42,9 @@ XY_BOUND_DEG = 3.0
 # range over which the reset step must adapt
 ACQUIRE_LEVEL = ch.DEFAULT_AMPLITUDE
 RANGE_LEVELS = (32.0, 48.0)
+# The 12-lane build at the range's ends and at unity gain, measured against the same target
+LAYOUT_LANES = 12
+LAYOUT_LEVELS = (32.0, 45.0, 48.0)
 LINEWIDTH_T = 1e-4
 FREQ_MAX = 1 / 8
 
@@ -65,17 +68,17 @@ DD_SEEDS = (11, 12, 13)
 FREQ_SEEDS = (21, 22, 23, 24, 25)
 
 
-def run_model(chan, float_mode, regs, writes=None):
+def run_model(chan, float_mode, regs, writes=None, lanes=LANES):
     """Runs a channel through a model. writes maps a beat to the registers written before it."""
-    eq = em.Equalizer(LANES, float_mode=float_mode)
+    eq = em.Equalizer(lanes, float_mode=float_mode)
     writes = dict(writes or {})
     writes.setdefault(0, {})
     writes[0] = dict(regs, **writes[0])
-    x = chan["x"].reshape(-1, 2 * LANES)
-    y = chan["y"].reshape(-1, 2 * LANES)
+    x = chan["x"].reshape(-1, 2 * lanes)
+    y = chan["y"].reshape(-1, 2 * lanes)
     beats = len(x)
-    out_x = np.empty((beats, LANES), dtype=complex)
-    out_y = np.empty((beats, LANES), dtype=complex)
+    out_x = np.empty((beats, lanes), dtype=complex)
+    out_y = np.empty((beats, lanes), dtype=complex)
     for m in range(beats):
         for name, value in writes.get(m, {}).items():
             eq.write(em.NAMES[name], value)
@@ -159,7 +162,7 @@ def run_job(job):
 # Groups of runs each test reads, so that a run of some tests (pytest -k) makes only their runs
 NEEDS = {
     "test_cma_acquisition": ("acquisition",), "test_xy_phase": ("acquisition",),
-    "test_cma_acquisition_range": ("range",),
+    "test_cma_acquisition_range": ("range",), "test_cma_acquisition_layout": ("layout",),
     "test_row_centring": ("centring", "rotation"), "test_rotation_penalty": ("rotation",),
     "test_dd_above_cma_16qam": ("qam",), "test_dd_frequency_offset": ("frequency",),
 }
@@ -190,20 +193,20 @@ def results(group):
 
 # Acquisition from the centre spike
 
-def acquisition_channel(seed, beats, level=ACQUIRE_LEVEL):
+def acquisition_channel(seed, beats, level=ACQUIRE_LEVEL, lanes=LANES):
     rng = np.random.default_rng([seed, 7])
-    return ch.generate(beats, LANES, seed, snr_db=SNR_DB, linewidth_t=LINEWIDTH_T,
+    return ch.generate(beats, lanes, seed, snr_db=SNR_DB, linewidth_t=LINEWIDTH_T,
                        freq_offset=float(rng.uniform(-FREQ_MAX, FREQ_MAX)), input_amplitude=level)
 
 
 def acquire_one(job):
-    seed, float_mode, level = job
+    seed, float_mode, level, lanes = job
     beats = ACQUIRE_BEATS + TAIL_BEATS
-    chan = acquisition_channel(seed, beats, level)
-    out_x, out_y, eq = run_model(chan, float_mode, dict(SETTINGS, CTRL=CTRL_CMA))
-    start = len(out_x) - LANES * TAIL_BEATS
+    chan = acquisition_channel(seed, beats, level, lanes)
+    out_x, out_y, eq = run_model(chan, float_mode, dict(SETTINGS, CTRL=CTRL_CMA), lanes=lanes)
+    start = len(out_x) - lanes * TAIL_BEATS
     result = mt.measure(out_x, out_y, chan["sym_x"], chan["sym_y"], start=start)
-    settle = result["settle_block"] * mt.BLOCK / LANES
+    settle = result["settle_block"] * mt.BLOCK / lanes
     acquired = settle <= ACQUIRE_BEATS and result["final_db"] >= SNR_DB - SNR_MARGIN_DB and \
         not result["degenerate"]
     events = sum(1 for t in eq.trace if t["reload"] or t["reinit"])
@@ -213,17 +216,17 @@ def acquire_one(job):
             "moves": moves_of(eq), "gap": centroid_gap(eq), "clip": chan["clip_fraction"]}
 
 
-def acquisition(model, group="acquisition", level=ACQUIRE_LEVEL):
+def acquisition(model, group="acquisition", level=ACQUIRE_LEVEL, lanes=LANES):
     found = results(group)
-    return [found[(seed, MODELS[model], level)] for seed in range(CHANNELS)]
+    return [found[(seed, MODELS[model], level, lanes)] for seed in range(CHANNELS)]
 
 
-def show_acquisition(model, level, results):
+def show_acquisition(model, level, results, lanes=LANES):
     acquired = sum(r["acquired"] for r in results)
     degenerate = [r["seed"] for r in results if r["degenerate"]]
     settle = np.array([r["settle"] for r in results])
     final = np.array([r["final"] for r in results])
-    print(f"\n{model} at {level:.1f} LSB rms per axis: acquired within {ACQUIRE_BEATS} beats on {acquired} of "
+    print(f"\n{model}, {lanes} lanes, at {level:.1f} LSB rms per axis: acquired within {ACQUIRE_BEATS} beats on {acquired} of "
           f"{CHANNELS} channels (at least {ACQUIRED_MIN}), degenerate {len(degenerate)} {degenerate}")
     print(f"  settle beats median {np.median(settle):.0f}, 99th {np.sort(settle)[-2]:.0f}, max {settle.max():.0f}; "
           f"final SNR min {final.min():.2f} median {np.median(final):.2f} dB at {SNR_DB} dB; "
@@ -259,8 +262,18 @@ def test_cma_acquisition(model):
 @pytest.mark.parametrize("level", RANGE_LEVELS, ids=lambda level: f"{level:g}lsb")
 @pytest.mark.parametrize("model", list(MODELS))
 def test_cma_acquisition_range(model, level):
-    results = acquisition(model, "range", level)
-    acquired, degenerate = show_acquisition(model, level, results)
+    check_range(model, "range", level, LANES)
+
+
+@pytest.mark.parametrize("level", LAYOUT_LEVELS, ids=lambda level: f"{level:g}lsb")
+@pytest.mark.parametrize("model", list(MODELS))
+def test_cma_acquisition_layout(model, level):
+    check_range(model, "layout", level, LAYOUT_LANES)
+
+
+def check_range(model, group, level, lanes):
+    results = acquisition(model, group, level, lanes)
+    acquired, degenerate = show_acquisition(model, level, results, lanes)
     xy = np.array([abs(r["xy"]) for r in results if not r["degenerate"]])
     print(f"  converged X-Y phase difference |max| {xy.max():.2f} deg, median {np.median(xy):.2f}")
     for r in results:
@@ -455,9 +468,11 @@ dd_freq_one.beats = DD_BEATS
 def plan():
     models = list(MODELS.values())
     return [
-        ("acquisition", acquire_one, [(seed, f, ACQUIRE_LEVEL) for f in models for seed in range(CHANNELS)]),
-        ("range", acquire_one, [(seed, f, level) for f in models for level in RANGE_LEVELS
+        ("acquisition", acquire_one, [(seed, f, ACQUIRE_LEVEL, LANES) for f in models for seed in range(CHANNELS)]),
+        ("range", acquire_one, [(seed, f, level, LANES) for f in models for level in RANGE_LEVELS
                                 for seed in range(CHANNELS)]),
+        ("layout", acquire_one, [(seed, f, level, LAYOUT_LANES) for f in models for level in LAYOUT_LEVELS
+                                 for seed in range(CHANNELS)]),
         ("centring", centring_one, [(seed, f) for f in models for seed in CENTRING_SEEDS]),
         ("rotation", rotation_one, [(seed, f, mode, rate) for f in models for seed in DD_SEEDS
                                     for mode in ("cma", "dd") for rate in (0.0, POL_RATE)]),
