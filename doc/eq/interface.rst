@@ -331,10 +331,10 @@ beat (see "Butterfly equalizer design", section "Update"). The loop gain of a wi
 neither the input level, the window length nor the build, except for an input power per beat below
 2^(17 - μ - log2 G), with μ the step shift, where the gain falls with the input power. The CMA gain grows in
 proportion to ``R2`` 2^(16 - ``TRACK.CMA_SHIFT``). With every register at its reset value but ``RHO`` = 32, CMA
-from the centre spike meets the acquisition target of that document's section "Targets" for QPSK inputs of
-32 to 48 LSB per axis at the symbol instants, which includes unity gain at 45 LSB per axis. A ``MU_CMA``
-below 4 with G = 64, or a larger ``R2`` without one more step of ``MU_CMA`` for each doubling, can make CMA
-unstable.
+from the centre spike meets the acquisition target of that document's section "Targets", which is measured
+in the full build, for QPSK inputs of 32 to 48 LSB per axis at the symbol instants. The range includes unity
+gain at 45 LSB per axis. A ``MU_CMA`` below 4 with G = 64, or a larger ``R2`` without one more step of
+``MU_CMA`` for each doubling, can make CMA unstable.
 
 Before the first beat, ``STATUS`` shows the register values, so MODE, DD (MODE 1, 3, or AUTO with
 ``WINDOW.AUTO`` = 0) and FROZEN follow ``CTRL`` at once. ``ERROR_POWER`` is the sum of the squared
