@@ -25,6 +25,8 @@ SYNTH_THREADS ?= $(JOBS)
 # $(call synth_run,TOP,FILE LIST,SDC,OUT,KEPT MODULES[,STAGES]): netlist and reports in OUT, log on standard output
 synth_run = $(SYNTH) tools/synth.tcl top=$(1) files=$(2) sdc=$(3) out=$(4) threads=$(SYNTH_THREADS) \
   "libs=$(SYNTH_LIBS)" "dont_use=$(SYNTH_DONT_USE)" "keep=$(5)" $(if $(6),stages=$(6))
+# $(call synth_log_figures,LOG,OUT): cells, area, slack and latest path of the log, one figure a line
+synth_log_figures = $(PYTHON) tools/synth_log.py $(1) $(2)
 
 # Router, in place of openroad under the stock flow
 # We copy the synthesized netlist and constraints in as the flow's synthesis results and tell make they are
