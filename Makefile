@@ -310,6 +310,7 @@ synth:
 	  $(call synth_run,$(top_full),$(list_full),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_KEEP)) \
 	    >$(SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }; \
 	  echo $$(( $$(date +%s) - start )) >$(SYNTH_DIR)/wall_seconds.txt
+	@$(call synth_log_figures,$(SYNTH_DIR)/synth.log,$(SYNTH_DIR)/synth_log.txt)
 	@$(PYTHON) scripts/synth_report.py --dir $(SYNTH_DIR) --top $(top_full) --lanes $(SYNTH_LANES) \
 	  --area-limit $(AREA_LIMIT_MM2) --multiply-limit $(FILTER_MULTIPLY_LIMIT) --out $(SYNTH_DIR)/report.txt
 	@cat $(SYNTH_DIR)/report.txt
@@ -681,6 +682,7 @@ eq-synth:
 	  $(call synth_run,$(top_eq_full),$(list_eq_full),$(EQ_SYNTH_SDC),$(EQ_SYNTH_DIR),$(EQ_SYNTH_KEEP)) \
 	    >$(EQ_SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(EQ_SYNTH_DIR)/synth.log; exit 1; }; \
 	  echo $$(( $$(date +%s) - start )) >$(EQ_SYNTH_DIR)/wall_seconds.txt
+	@$(call synth_log_figures,$(EQ_SYNTH_DIR)/synth.log,$(EQ_SYNTH_DIR)/synth_log.txt)
 	@$(PYTHON) scripts/synth_report.py --dir $(EQ_SYNTH_DIR) --top $(top_eq_full) --lanes 48 \
 	  --area-limit $(EQ_AREA_LIMIT_MM2) --filter-instance u_fir --out $(EQ_SYNTH_DIR)/report.txt
 	@cat $(EQ_SYNTH_DIR)/report.txt
@@ -909,6 +911,8 @@ cd-synth:
 	    $(RECORD) cd_synth/synthesis -- sh -c 'echo "synthesis failed, see $(CD_SYNTH_DIR)/synth.log"; exit 1'; \
 	    exit 1; }; \
 	  echo $$(( $$(date +%s) - start )) >$(CD_SYNTH_DIR)/wall_seconds.txt
+	@$(RECORD) cd_synth/log_figures -- \
+	  $(call synth_log_figures,$(CD_SYNTH_DIR)/synth.log,$(CD_SYNTH_DIR)/synth_log.txt)
 	@$(RECORD) cd_synth/report -- $(PYTHON) scripts/synth_report.py --dir $(CD_SYNTH_DIR) --top $(top_cd_full) \
 	  --size "96 samples a beat, N = 128" --area-limit $(CD_AREA_LIMIT_MM2) --twiddle-instances $(CD_TRANSFORMS) \
 	  --estimate-per-unit --out $(CD_SYNTH_DIR)/report.txt

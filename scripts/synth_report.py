@@ -163,27 +163,24 @@ def parse_results(text):
     return figures
 
 
-def parse_log(text):
-    result = re.search(
-        r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); the clock of (\d+) ps is "
-        r"(met with ([0-9.]+) ps to spare|missed by ([0-9.]+) ps)",
-        text,
-    )
-    if not result:
-        raise ReportError("log: no FLOW-040 line with cells, area and slack")
-    slack = float(result.group(6)) if result.group(6) else -float(result.group(7))
-    latest = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)(?: in module \S+)?;", text)
-    if not latest:
-        raise ReportError("log: no FLOW-046 line with the latest path")
-    return {
-        "cells": int(result.group(1)),
-        "area": float(result.group(3)),
-        "period": int(result.group(4)),
-        "slack": slack,
-        "latest_from": latest.group(1),
-        "latest_to": latest.group(2),
-        "out_of_reach": "[FLOW-042]" in text,
-    }
+def parse_log_figures(text):
+    """Figures of the synthesis log, one name and value a line."""
+    figures = {}
+    for key, pattern, kind in (
+        ("cells", r"\d+", int),
+        ("registers", r"\d+", int),
+        ("area", r"[0-9.]+", float),
+        ("period", r"\d+", int),
+        ("slack", r"-?[0-9.]+", float),
+        ("latest_from", r"\S+", str),
+        ("latest_to", r"\S+", str),
+        ("out_of_reach", r"[01]", lambda value: value == "1"),
+    ):
+        found = re.search(rf"^{key} ({pattern})$", text, re.MULTILINE)
+        if not found:
+            raise ReportError(f"log figures: no line for {key}")
+        figures[key] = kind(found.group(1))
+    return figures
 
 
 def parse_endpoints(text):
@@ -507,7 +504,7 @@ def main():
     try:
         modules, hierarchy_area = parse_cell_usage(read(args.dir / "cell_usage.rpt"))
         results = parse_results(read(args.dir / "results.rpt"))
-        log = parse_log(read(args.dir / "synth.log"))
+        log = parse_log_figures(read(args.dir / "synth_log.txt"))
         endpoints = parse_endpoints(read(args.dir / "endpoints.rpt"))
         words_text = read(args.dir / "words.v")
         words = parse_words(words_text)
@@ -591,7 +588,7 @@ def main():
     lines.append("Setup timing")
     slack_word = "met" if log["slack"] >= 0 else "MISSED"
     lines.append(f"  worst slack by the layout estimate: {log['slack']:.1f} ps ({slack_word})"
-                 + (", clock out of reach (FLOW-042)" if log["out_of_reach"] else ""))
+                 + (", clock out of reach" if log["out_of_reach"] else ""))
     lines.append("  latest paths by the layout estimate (slack ps, start -> end):")
     for slack, start, end in estimate[:PATH_LINES]:
         lines.append(f"    {slack:8.1f}  {start} -> {end}")
