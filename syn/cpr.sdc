@@ -20,6 +20,6 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 
 # Reset
 # The assertion of rst_ni comes within the input delays after a clock edge and clears the handshake and APB
-# outputs through gates, so it is timed to them against the output delays. Its release reaches the logic only
-# through the synchronizer and may come at any time.
+# outputs and the output beat's flags through gates, so it is timed to them against the output delays. Its
+# release reaches the logic only through the synchronizer and may come at any time.
 set_false_path -rise_from [get_ports rst_ni]
