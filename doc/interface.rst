@@ -30,7 +30,7 @@ Parameter        Default                        Meaning
 Port             Direction Type           Description
 ================ ========= ============== ==================================================================
 ``clk_i``        in        logic          the single clock, 360 MHz
-``rst_ni``       in        logic          asynchronous reset, active low
+``rst_ni``       in        logic          reset, active low, asserted in step with ``clk_i`` (see "Reset")
 ``in_valid_i``   in        logic          input beat valid
 ``in_ready_o``   out       logic          input beat ready
 ``in_beat_i``    in        in_beat_t      input beat

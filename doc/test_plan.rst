@@ -4,7 +4,7 @@ Test plan
 Every top-level test is a case folder that the reference model (``dv/model/make_cases.py``) writes from a
 definition in ``dv/tests/cases/``. The testbench (``dv/tb/``) plays the stimulus, models the demapper and
 checks every output beat against the model's expected file, bit for bit. Expected values come only from the
-model, which is written from ``doc/interface.rst`` and ``doc/design.rst``. Units with intricate arithmetic
+model, which is written from "Alterf-CPR interface" and "Alterf-CPR design". Units with intricate arithmetic
 also have unit testbenches in ``dv/unit/``, whose vectors are computed from the same documents.
 
 Top-level cases
@@ -97,9 +97,9 @@ it treats the first beat and access after any reset. At every rising edge while 
 testbench checks that ``in_ready_o``, ``out_valid_o``, the whole APB response and the flags of the output beat
 are low.
 
-The testbench runs register accesses only in the idle cycles before a beat, two cycles each. A beat that
-follows an access is therefore always far, and no access completes in the cycle of an accepted beat. The soak
-does not cover those two cases. Each soak case takes about 20 seconds under the simulator and about 50
+The testbench runs register accesses only in the idle cycles before a beat, two cycles each, except for the
+access held through a reset in ``reset_held_transfers``. A beat that follows an access is therefore always far,
+and no other access completes in the cycle of an accepted beat. The soak does not cover those two cases. Each soak case takes about 20 seconds under the simulator and about 50
 seconds under Verilator.
 
 Target checks
@@ -339,7 +339,7 @@ outcomes come from the last full run of ``make mutants``, which was not repeated
 Gate-level simulation
 ---------------------
 
-``make gls`` runs six top-level cases, written by the model for the 12-lane build, first on the RTL and then
+``make gls`` runs seven top-level cases, written by the model for the 12-lane build, first on the RTL and then
 on a 12-lane netlist, either that of synthesis or the routed one. Every flip-flop starts at X, and the
 testbench checks that every control output and the output beat's flags are known once reset is released.
 The cell models carry no delays, so the run checks function and reset, not timing.

@@ -33,6 +33,12 @@ two-entry buffer, and when it is full the stall register stops every unit in the
 ``in_ready_o``. The data path takes 7 advancing cycles. The adaptation path hangs off it and runs in the
 same advancing cycles, so what it computes depends on beats and not on cycles.
 
+The control registers are cleared by the synchronized copy of ``rst_ni``. ``rst_ni`` itself also gates
+``in_ready_o``, ``out_valid_o`` and the APB outputs at the top, so that an assertion in step with the clock
+reaches the ports through a few gates that the constraints time against the output delays, whatever the depth
+of the reset tree. The clears behind the gates change later in the same cycle, untimed, and are not seen at
+the ports.
+
 Units
 -----
 
@@ -237,7 +243,7 @@ wraps it to plus or minus an eighth of a turn.
 CORDIC
 ~~~~~~
 
-The angle of a 20-bit vector is the one of the carrier recovery engine's CORDIC (design document, section
+The angle of a 20-bit vector is the one of the carrier recovery engine's CORDIC ("Alterf-CPR design", section
 "Root and cycle count"), kept at its full 16-bit z: 0 for a zero vector, else z read as a signed 16-bit
 number. In 2^-16 turn this is the angle. Taken as 2^-18 turn it is a quarter of the angle, which is the
 fourth root that ω and θ need.
@@ -361,7 +367,7 @@ last beat, with μ = ``STEP.MU_CMA`` or ``STEP.MU_DD`` for the window's error an
 The LOS window is counted even when frozen. ``WINDOW_COUNT`` counts every window.
 
 A window whose update reloaded or reinitialized, and a window that was a loss of signal, raise a restart
-event of AUTO's count at its report beat (see the interface document, section "Modes").
+event of AUTO's count at its report beat (see "Butterfly equalizer interface", section "Modes").
 
 Row centring
 ~~~~~~~~~~~~
@@ -447,9 +453,10 @@ Target                           Limit                                        Te
 Accuracy                         converged output SNR of the RTL within       ``eq_targets.py`` on every case with
                                  0.3 dB of the float64 model, QPSK and 16QAM  an SNR target (``make test``)
 CMA acquisition                  SNR within 1 dB of its final value within    ``test_cma_acquisition``, model,
-                                 3,840 beats (60 windows of 64) on at least   100 random channels
-                                 99 of 100 random channels, no degenerate
-                                 end state in any
+                                 3,840 beats (60 windows of 64) on at least   100 random channels at 33.5 LSB
+                                 99 of 100 random channels, no degenerate     per axis, and
+                                 end state in any                             ``test_cma_acquisition_range`` at
+                                                                              32 and 48 LSB per axis
 Tracking                         a polarization rotation of 50 krad/s at      ``pol_rotation_50krad`` (RTL) and
                                  16 GBd costs at most 0.5 dB, CMA and DD      ``test_rotation_penalty`` (model)
 DD benefit                       in 16QAM at equal step, DD's steady-state    ``register_switch_cma_dd_16qam``

@@ -32,7 +32,7 @@ N mod 4 = 3, so that the centre tap falls on an even sample.
 Port             Direction Type           Description
 ================ ========= ============== ==================================================================
 ``clk_i``        in        logic          the single clock, 360 MHz
-``rst_ni``       in        logic          asynchronous reset, active low
+``rst_ni``       in        logic          reset, active low, asserted in step with ``clk_i`` (see "Reset")
 ``in_valid_i``   in        logic          input beat valid
 ``in_ready_o``   out       logic          input beat ready
 ``in_beat_i``    in        in_beat_t      input beat
@@ -326,15 +326,16 @@ Register             Bits    Field             Reset    Description
 ``CENTROID``         31:16   Y                 0        Y row's centroid less the centre tap, 2^-8 tap, signed
 ==================== ======= ================= ======== ============================================================
 
-The step shifts of ``STEP`` act on a step that is divided by the window's length and by its input power per
-beat (see "Butterfly equalizer design", section "Update"). The loop gain of a window therefore depends on
+``MU_CMA`` and ``MU_DD`` shift a gradient step that is divided by the window's length and by its input power
+per beat (see "Butterfly equalizer design", section "Update"). The loop gain of a window therefore depends on
 neither the input level, the window length nor the build, except for an input power per beat below
 2^(17 - μ - log2 G), with μ the step shift, where the gain falls with the input power. The CMA gain grows in
-proportion to ``R2`` 2^(16 - ``TRACK.CMA_SHIFT``). With every register at its reset value but ``RHO`` = 32, CMA
-from the centre spike meets the acquisition target of that document's section "Targets", which is measured
-in the full build, for QPSK inputs of 32 to 48 LSB per axis at the symbol instants. The range includes unity
-gain at 45 LSB per axis. A ``MU_CMA`` below 4 with G = 64, or a larger ``R2`` without one more step of
-``MU_CMA`` for each doubling, can make CMA unstable.
+proportion to ``R2`` 2^(16 - ``TRACK.CMA_SHIFT``). The same shift also acts on the leakage term, which is not
+normalized. With every register at its reset value but ``RHO`` = 32, CMA from the centre spike meets the
+acquisition target of that document's section "Targets", which is measured in the full build, for QPSK inputs
+of 32 to 48 LSB per axis at the symbol instants. The range includes unity gain at 45 LSB per axis. A
+``MU_CMA`` below 4 with G = 64, or a larger ``R2`` without one more step of ``MU_CMA`` for each doubling, can
+make CMA unstable.
 
 Before the first beat, ``STATUS`` shows the register values, so MODE, DD (MODE 1, 3, or AUTO with
 ``WINDOW.AUTO`` = 0) and FROZEN follow ``CTRL`` at once. ``ERROR_POWER`` is the sum of the squared

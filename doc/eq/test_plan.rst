@@ -24,8 +24,8 @@ lengthens the gap so that they fit. The access that runs in the first cycle afte
 same cycle as the first beat and counts as made before it.
 
 The cases ``soak_mixed``, ``freeze_tap_read_write``, ``pending_tap_write_and_reset``,
-``register_switch_cma_dd_qpsk``, ``register_switch_cma_dd_16qam``, ``modulation_switch`` and
-``gap_stall_same_a``, ``_b`` and ``_c`` run their accesses during traffic (``"accesses": "during_traffic"`` in
+``register_switch_cma_dd_qpsk``, ``register_switch_cma_dd_16qam``, ``modulation_switch``,
+``reset_fall_mid_transfer`` and ``gap_stall_same_a``, ``_b`` and ``_c`` run their accesses during traffic (``"accesses": "during_traffic"`` in
 the definition). The beats keep their own gaps, and each access completes in the cycle of an accepted beat, in
 a stall cycle (``in_ready_o`` low, with or without a beat waiting) or in a gap cycle (no beat offered while the
 pipeline advances). Its stimulus line names the beat it is placed before and the kind of cycle it aims at. The
@@ -289,6 +289,7 @@ coverage of ``rtl/eq`` against 90 percent, and checks the cover points of ``dv/e
 ``dv/eq/mutants.tsv``, a one-line RTL fault drawn by ``scripts/mutants.py``, in a copy of the RTL and runs the
 row's test against it.
 
-The top-level cases step only windows with an input power per beat between about 4,300 and 490,000 and a step
-shift of 4 or more. The step of weaker inputs, a step shift of 0 and the input power held at 2^20 - 1 are
-reached by the unit testbenches of the tap bank and the correlator only.
+The top-level cases step only windows with an input power per beat between about 4,300 and 490,000. Their step
+shift is 4 or more, except in a stretch of ``full_scale_input`` that steps with 2 in the full build and 0 in
+the 12-lane build. The step of weaker inputs and the input power held at 2^20 - 1 are reached by the unit
+testbenches of the tap bank and the correlator only.
