@@ -55,13 +55,13 @@ Tracker and error   ``cpr_eq_error``    frequency, phase accumulator, beat phase
                                         error, quantization
 Correlator          ``cpr_eq_grad``     delay-matched input windows, gradient, window sums and the   8
                                         window's decisions
-Tap bank            ``cpr_eq_taps``     accumulators, update, leakage, saturation, reload, Y-row     9
+Tap bank            ``cpr_eq_taps``     accumulators, update, leakage, saturation, reload, Y-row     10
                                         reinitialization, X-Y alignment, row centring, pending span,
                                         tap access
 Registers           ``cpr_eq_regs``     APB4 slave, settings, tap port, monitors, status             \-
 =================== =================== ============================================================ =========
 
-The tracker, correlator and tap bank budgets add up with the ingress and the FIR to 54 advancing cycles,
+The tracker, correlator and tap bank budgets add up with the ingress and the FIR to 55 advancing cycles,
 within K = 56, so an update is always formed before its report beat arrives.
 
 Windows and settings
@@ -93,25 +93,41 @@ freeze of a window at its last beat, when ingress's copy still belongs to that w
 Tap bank
 ~~~~~~~~
 
-The tap bank forms a window's update in the nine cycles after the window's result arrives, one stage a
-cycle, and keeps it as the pending set until the report beat. The row-centring decision runs beside the first
-four stages and takes its limits and its eligibility from the result.
+The tap bank forms a window's update in the ten cycles after the window's result arrives, one stage a
+cycle, and keeps it as the pending set until the report beat. The copies of the window's step settings are
+loaded from the result at the edge that takes it, so they add no stage. The row-centring rules run beside
+stages 1 to 4, the move is decided in stage 6, and both take their limits and their eligibility from the
+result. A ``TAP_RESET`` inside the pending span only marks the span, and the report beat then loads the
+centre spike in place of the pending set.
 
 ===== ================ ==================================================================================
 Cycle Stage            Work
 ===== ================ ==================================================================================
-1     leakage          rnd(H, λ), r g, and L_c E_X and L_d E_X E_Y by 10-bit chunks of E_X and E_X E_Y
-2     rounded terms    rnd(r g, s) and rnd(leak, μ), and the chunks' products added in pairs
-3     step             the two terms added, rule 1, and L_d E_X E_Y added whole
-4     stepped taps     subtract and saturate, hold or reload, and rule 2
-5     turn products    D H in two halves of H, and the move decided
-6     turn sum         the halves added
-7     rounded turn     rnd(D H, 15 + t)
-8     Y row            rebuilt or turned, and the move copied to every tap
-9     move             the moved filters take H(k + 2) or H(k - 2), zeros in the two vacated taps
+1     leakage          rnd(H, λ), r g by the low and high three bits of r, and L_c E_X and L_d E_X E_Y by
+                       10-bit chunks of E_X and E_X E_Y
+2     scaled           the two halves of r g added, rnd(leak, μ), and the chunks' products added in pairs
+3     rounded terms    r g shifted by s and its rounding bit, H - rnd(leak, μ), rule 1, and L_d E_X E_Y
+                       added whole
+4     step             H - rnd(leak, μ) - floor(r g / 2^s) - the rounding bit, in 39 bits, and rule 2
+5     stepped taps     saturation, hold or reload
+6     turn products    D H in two halves of H, and the move decided
+7     turn sum         the halves added
+8     rounded turn     rnd(D H, 15 + t)
+9     Y row            rebuilt or turned, and the move copied to every tap
+10    move             the moved filters take H(k + 2) or H(k - 2), zeros in the two vacated taps
 ===== ================ ==================================================================================
 
-A window that moves a row pulses ``moved_o`` in cycle 9, and the correlator then skips the next window's
+The step is spread over five stages so that none of them holds more than one carry chain of the step's
+width. r g has 38 bits. Its halves take the low and the high three bits of r, both unsigned, times the
+signed gradient, and the high half is added three places up. The rounding bit of rnd(r g, s) is bit s - 1 of
+r g sign-extended, and 0 for s = 0. It is kept apart in cycle 3 and subtracted together with the floor in
+cycle 4, so the shift's stage needs no increment. The difference is taken in 39 bits, which holds every
+value of its terms, and then saturated to the accumulator's 24 bits. The result equals the saturation of
+H - (rnd(r g, s) + rnd(leak, μ)). Every tap keeps a copy of r and s for each part (re and im), kept apart
+through synthesis, because a single copy per tap drove both parts' products and shifters and was the latest
+path of the bank.
+
+A window that moves a row pulses ``moved_o`` in cycle 10, and the correlator then skips the next window's
 degeneracy test.
 
 The centroids are measured by ``cpr_eq_centroid`` inside the tap bank. It starts in the cycle after the
@@ -130,8 +146,9 @@ Cycle               Work
 5 to N + 4          E_r and M_r summed
 N + 5               a copy of the sums for each product, ``|M_X|``, and both dividers loaded with
                     256 ``|M_r|`` and E_r
-N + 6               M_Y E_X, M_X E_Y and E_X E_Y by 5-bit quarters of the second factor
-N + 7 to N + 10     the quarters' products added in pairs, then whole, then D_c, then ``|D_c|``
+N + 6               M_Y E_X, M_X E_Y and E_X E_Y by halves of the first factor (the low half unsigned,
+                    the high half with the sign of M) and 5-bit quarters of the second
+N + 7 to N + 10     the halves joined and the quarters added in pairs, then whole, then D_c, then ``|D_c|``
 N + 6 to N + 16     one quotient bit a cycle
 N + 17              the sign, and 0 for a row without energy, give X_c and Y_c
 =================== ====================================================================================

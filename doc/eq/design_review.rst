@@ -523,3 +523,84 @@ rounded on its own, and P and g taken from the same window, so that partial and 
 normalized alike. The reviewer did not read the RTL or the tests, did not try channels with PMD or
 dispersion, DD under a frequency offset, or the interplay with the X-Y turn, row centring and AUTO, and did
 not look at timing.
+
+Retimed step review
+-------------------
+
+Synthesis with ideal clocks put the step's product r g and its rounded shift 277 ps past the clock, so the
+step was spread over one more forming stage, with copies of r and s per part, the rounding bit subtracted in
+the next stage and the centroid's products split by halves of their first factor. The changed design was
+reviewed before its RTL landed against the requirements, the interface and the design document only, and the
+cases were worked in exact integer scripts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The rounding bit was not defined at the ends of s. Read past the top of r g as 0, s = 43 with
+       r g = -47,000 steps by -1 instead of 0, and a bit index taken as s - 1 in six bits reads the sign at
+       s = 0.
+     - medium
+     - The bit is bit s - 1 of r g sign-extended, and 0 for s = 0.
+     - The tap bank's unit vectors (μ 0 to 31, windows 2^6 to 2^10, P from 0 to 2^20 - 1), its assertion
+       against the unsplit step, and the deliberate test bug that reads the bit one place high.
+   * - 2
+     - "Subtracted as the carry" allows a carry-in of the bit itself, one LSB off in every tap.
+     - medium
+     - The text says the bit is subtracted together with the floor.
+     - As for 1.
+   * - 3
+     - The width of the difference in cycle 4 was not given. 38 bits wrap at H = -2^23, r g = 2^37 - 1,
+       s = 0, although no reachable r g (36 bits) gets there.
+     - low
+     - The difference has 39 bits.
+     - As for 1.
+   * - 4
+     - The high three bits of r (3 to 5) read as signed make 5 into -3, and the same holds for the low half
+       of M in the centroid's products.
+     - low
+     - Every low part is unsigned, and only the top part of a signed factor carries the sign.
+     - As for 1, and the row-centring profiles of the tap bank's unit testbench.
+   * - 5
+     - The budget leaves one advancing cycle. Reading "decide only after the first beat of the next window"
+       as a later arrival, or loading the per-tap copies through a register of their own, takes it, and
+       both together load an incomplete pending set at G = 64 without gaps.
+     - medium
+     - The copies load from the result at the edge that takes it. The sum of the budgets stays checked
+       against K in the top.
+     - The top's static check, the tap bank's assertion that the update is formed before its report beat,
+       and the back-to-back cases with G = 64.
+   * - 6
+     - The centroid's pair stage now also joins the halves, so it adds more partial products than before.
+     - low
+     - None needed. The stage has 821 ps of slack in the tap bank's synthesis with ideal clocks.
+     - None.
+   * - 7
+     - A ``TAP_RESET`` that wrote the spike into the pending set during the stages would be overwritten by
+       stage 10.
+     - low
+     - The text says that the reset marks the span and the report beat loads the spike.
+     - ``pending_tap_write_and_reset`` and the tap bank's unit testbench.
+   * - 8
+     - "Runs beside the first four stages" disagrees with the move decided in stage 6.
+     - low
+     - The rules run in stages 1 to 4 and the move is decided in stage 6.
+     - None.
+   * - 9
+     - Synthesis can merge the per-part copies of r and s, which hold equal values, and undo the fix.
+     - low
+     - The copies are kept apart through synthesis.
+     - None.
+
+The review found sound: rnd(v, s) as floor plus bit s - 1 for negative v, the new order of the step equal to
+the old over 7.3 million cases with H at both ends, r g at its extremes and s from 0 to 43, H - rnd(leak, μ)
+within 24 bits for every H, λ and μ, no overlap of two windows' updates, the moved_o pulse a cycle later
+still falling inside the next window, and the centroid's schedule ending at N + 17, at least 13 cycles before
+the first forming stage reads it. It did not read the RTL, the model or the tests, and did not look at the
+synthesis timing of the new stages.

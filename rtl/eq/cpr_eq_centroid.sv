@@ -4,9 +4,9 @@
 // cycle. Each position also reads the two positions on either side, zero past the ends, and smooths every
 // part by 1 4 6 4 1. The energy E and the moment M of both rows are then summed over five stages (smoothing,
 // division by 256 towards zero and square, the energy of the position, its weight, the sums). The products
-// of the centroid difference take five stages more, with E in quarters, and both centroid readbacks a
-// restoring division of one quotient bit a cycle, in parallel. The results hold from done until the next
-// start, which the tap bank only gives after the window's report beat.
+// of the centroid difference take five stages more, by halves of the first factor and quarters of E, and
+// both centroid readbacks a restoring division of one quotient bit a cycle, in parallel. The results hold
+// from done until the next start, which the tap bank only gives after the window's report beat.
 module cpr_eq_centroid #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT
 ) (
@@ -34,13 +34,17 @@ module cpr_eq_centroid #(
   localparam int unsigned PositionWidth = SquareWidth + 2;  // e_r(k), up to 2^16
   localparam int unsigned WeightWidth = $clog2(Centre + 1) + 1;
   localparam int unsigned WeightedWidth = PositionWidth + WeightWidth;
-  // Products by E in quarters of E, added in pairs and then whole
+  // Products by halves of the first factor and quarters of E, added in pairs and then whole
   localparam int unsigned Quarters = 4;
   localparam int unsigned Quarter = EnergyWidth / Quarters;
+  localparam int unsigned MomentSplit = MomentWidth / 2;
+  localparam int unsigned MomentHalfWidth = MomentWidth - MomentSplit + Quarter + 1;
   localparam int unsigned MomentPartWidth = MomentWidth + Quarter + 1;
   localparam int unsigned MomentPairWidth = MomentPartWidth + Quarter;
   localparam int unsigned CrossWidth = MomentWidth + EnergyWidth + 1;  // M_Y E_X
   localparam int unsigned CrossDiffWidth = CrossWidth + 1;
+  localparam int unsigned EnergySplit = EnergyWidth / 2;
+  localparam int unsigned EnergyHalfWidth = EnergyWidth - EnergySplit + Quarter;
   localparam int unsigned EnergyPartWidth = EnergyWidth + Quarter;
   localparam int unsigned EnergyPairWidth = EnergyPartWidth + Quarter;
 
@@ -69,11 +73,21 @@ module cpr_eq_centroid #(
   typedef logic signed [WeightedWidth-1:0] weighted_t;
   typedef logic [EnergyWidth-1:0] energy_t;
   typedef logic signed [MomentWidth-1:0] moment_t;
-  typedef logic signed [MomentPartWidth-1:0] moment_part_t;
+  typedef logic signed [MomentHalfWidth-1:0] moment_half_t;
+  typedef struct packed {
+    moment_half_t low;
+    moment_half_t high;
+  } moment_part_t;
+  typedef logic signed [MomentPartWidth-1:0] moment_whole_t;
   typedef logic signed [MomentPairWidth-1:0] moment_pair_t;
   typedef logic signed [CrossWidth-1:0] cross_t;
   typedef logic signed [CrossDiffWidth-1:0] cross_diff_t;
-  typedef logic [EnergyPartWidth-1:0] energy_part_t;
+  typedef logic [EnergyHalfWidth-1:0] energy_half_t;
+  typedef struct packed {
+    energy_half_t low;
+    energy_half_t high;
+  } energy_part_t;
+  typedef logic [EnergyPartWidth-1:0] energy_whole_t;
   typedef logic [EnergyPairWidth-1:0] energy_pair_t;
   typedef logic signed [CentreDiffWidth-1:0] diff_t;
   typedef logic [DividendWidth-1:0] dividend_t;
@@ -123,20 +137,27 @@ module cpr_eq_centroid #(
     return weight_t'(int'(count) - int'(Centre) - int'(SumFirst) + 1);
   endfunction
 
+  // M times each quarter of E, by the low (unsigned) and high (signed) halves of M
   function automatic moment_parts_t moment_parts_of(moment_t moment, energy_t energy);
     moment_parts_t parts;
+    moment_half_t quarter_value;
     for (int quarter = 0; quarter < int'(Quarters); quarter++) begin
-      parts[quarter] = moment_part_t'(moment) *
-          moment_part_t'({1'b0, energy[Quarter*quarter+:Quarter]});
+      quarter_value = moment_half_t'({1'b0, energy[Quarter*quarter+:Quarter]});
+      parts[quarter].low = moment_half_t'({1'b0, moment[MomentSplit-1:0]}) * quarter_value;
+      parts[quarter].high = moment_half_t'($signed(moment[MomentWidth-1:MomentSplit])) * quarter_value;
     end
     return parts;
+  endfunction
+
+  function automatic moment_whole_t moment_whole_of(moment_part_t part);
+    return moment_whole_t'(part.low) + (moment_whole_t'(part.high) <<< MomentSplit);
   endfunction
 
   function automatic moment_pairs_t moment_pairs_of(moment_parts_t parts);
     moment_pairs_t pairs;
     for (int pair = 0; pair < 2; pair++) begin
-      pairs[pair] = moment_pair_t'($signed(parts[2*pair])) +
-          (moment_pair_t'($signed(parts[2*pair+1])) <<< Quarter);
+      pairs[pair] = moment_pair_t'(moment_whole_of(parts[2*pair])) +
+          (moment_pair_t'(moment_whole_of(parts[2*pair+1])) <<< Quarter);
     end
     return pairs;
   endfunction
@@ -145,18 +166,27 @@ module cpr_eq_centroid #(
     return cross_t'($signed(pairs[0])) + (cross_t'($signed(pairs[1])) <<< (2 * Quarter));
   endfunction
 
+  // The first E times each quarter of the second, by halves of the first
   function automatic energy_parts_t energy_parts_of(energy_t first, energy_t second);
     energy_parts_t parts;
+    energy_half_t quarter_value;
     for (int quarter = 0; quarter < int'(Quarters); quarter++) begin
-      parts[quarter] = energy_part_t'(first) * energy_part_t'(second[Quarter*quarter+:Quarter]);
+      quarter_value = energy_half_t'(second[Quarter*quarter+:Quarter]);
+      parts[quarter].low = energy_half_t'(first[EnergySplit-1:0]) * quarter_value;
+      parts[quarter].high = energy_half_t'(first[EnergyWidth-1:EnergySplit]) * quarter_value;
     end
     return parts;
+  endfunction
+
+  function automatic energy_whole_t energy_whole_of(energy_part_t part);
+    return energy_whole_t'(part.low) + (energy_whole_t'(part.high) << EnergySplit);
   endfunction
 
   function automatic energy_pairs_t energy_pairs_of(energy_parts_t parts);
     energy_pairs_t pairs;
     for (int pair = 0; pair < 2; pair++) begin
-      pairs[pair] = energy_pair_t'(parts[2*pair]) + (energy_pair_t'(parts[2*pair+1]) << Quarter);
+      pairs[pair] = energy_pair_t'(energy_whole_of(parts[2*pair])) +
+          (energy_pair_t'(energy_whole_of(parts[2*pair+1])) << Quarter);
     end
     return pairs;
   endfunction

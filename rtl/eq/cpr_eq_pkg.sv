@@ -70,7 +70,7 @@ package cpr_eq_pkg;
   // formed before the beat that loads it.
   localparam int unsigned LatencyError = 32;
   localparam int unsigned LatencyGrad = 8;
-  localparam int unsigned LatencyForm = 9;
+  localparam int unsigned LatencyForm = 10;
 
   // Element types
   typedef cpr_pkg::cplx8_t cplx8_t;

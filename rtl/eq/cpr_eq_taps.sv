@@ -2,12 +2,13 @@
 //
 // The 4N tap accumulators, the update of each adapting window and the tap register that the FIR reads. A
 // window's result is copied once per tap as it arrives, together with the step's scale, which we take from
-// the window's input power in that cycle. The update then takes nine more cycles: leakage and r g, the two
-// rounded terms, their sum, subtract and saturation, the turn products in two halves, their sum, the rounded
-// turn, the Y row rebuilt or turned, and the row move. It waits as the one pending set until the window's
-// report beat loads it. The FIR's tap register takes the rounded accumulators at every accepted
-// beat, so a change made during a stall only reaches the beats that come after it. The row-centring
-// measurement reads that register after the window's last beat, and its decision runs beside the step.
+// the window's input power in that cycle. The update then takes ten more cycles: leakage and r g in two
+// halves of r, the halves added and the leak rounded, the shift of r g and H less the rounded leak, H less
+// the rounded r g, saturation, the turn products in two halves, their sum, the rounded turn, the Y row
+// rebuilt or turned, and the row move. It waits as the one pending set until the window's report beat loads
+// it. The FIR's tap register takes the rounded accumulators at every accepted beat, so a change made during
+// a stall only reaches the beats that come after it. The row-centring measurement reads that register after
+// the window's last beat, and its decision runs beside the step.
 module cpr_eq_taps #(
     parameter cpr_eq_pkg::cpr_eq_cfg_t CFG = cpr_eq_pkg::CPR_EQ_CFG_DEFAULT
 ) (
@@ -48,6 +49,7 @@ module cpr_eq_taps #(
   localparam int unsigned ShiftWidth = 5;
   localparam int unsigned LeakWidth = 32;  // H, with the bit below a shift of 31
   localparam int unsigned FactorWidth = 6;  // r, 24 to 47
+  localparam int unsigned FactorSplit = FactorWidth / 2;
   localparam int unsigned FractionWidth = 4;  // f
   localparam int unsigned FactorScale = 1536;  // r = round(1536 / (33 + 2 f)), which is 768 / (16.5 + f)
   localparam int unsigned PositionWidth = $clog2(InputPowerWidth);  // n
@@ -55,6 +57,7 @@ module cpr_eq_taps #(
   localparam int unsigned NormShiftWidth = 6;  // s, up to 43
   localparam int unsigned NormShiftBase = 17;
   localparam int unsigned ScaledWidth = GradWidth + FactorWidth;  // r g
+  localparam int unsigned HalfWidth = GradWidth + FactorSplit;  // g times three bits of r
   localparam int unsigned StepWidth = ScaledWidth;  // r g and the rounded leak stay under 2^37, as r <= 47
   localparam int unsigned TurnWidth = AngleWidth + AccWidth;  // D H
   localparam int unsigned TurnIndexWidth = $clog2(TurnWidth);
@@ -74,14 +77,15 @@ module cpr_eq_taps #(
 
   // Forming stages, by the bit of form_stage_q that moves them
   localparam int unsigned StageLeak = 0;
-  localparam int unsigned StageRound = 1;
-  localparam int unsigned StageStep = 2;
-  localparam int unsigned StageStepped = 3;
-  localparam int unsigned StageProduct = 4;
-  localparam int unsigned StageTurnSum = 5;
-  localparam int unsigned StageTurnShift = 6;
-  localparam int unsigned StageRow = 7;
-  localparam int unsigned StageMove = 8;
+  localparam int unsigned StageScaled = 1;
+  localparam int unsigned StageRound = 2;
+  localparam int unsigned StageStep = 3;
+  localparam int unsigned StageStepped = 4;
+  localparam int unsigned StageProduct = 5;
+  localparam int unsigned StageTurnSum = 6;
+  localparam int unsigned StageTurnShift = 7;
+  localparam int unsigned StageRow = 8;
+  localparam int unsigned StageMove = 9;
 
   typedef cplx_acc_t [TapCount-1:0] bank_t;
   typedef cplx_tap_t [TapCount-1:0] tap_bank_t;
@@ -90,16 +94,24 @@ module cpr_eq_taps #(
   typedef logic [FactorWidth-1:0] factor_t;
   typedef logic [NormShiftWidth-1:0] norm_shift_t;
   typedef logic [InputPowerWidth-1:0] input_power_t;
+  typedef logic signed [HalfWidth-1:0] half_t;
+  typedef struct packed {
+    half_t low;
+    half_t high;
+  } halves_t;
+  typedef struct packed {
+    halves_t re;
+    halves_t im;
+  } cplx_halves_t;
+  typedef struct packed {
+    logic re;
+    logic im;
+  } cplx_bit_t;
   typedef logic signed [ScaledWidth-1:0] scaled_t;
   typedef struct packed {
     scaled_t re;
     scaled_t im;
   } cplx_scaled_t;
-  typedef logic signed [StepWidth-1:0] step_t;
-  typedef struct packed {
-    step_t re;
-    step_t im;
-  } cplx_step_t;
   typedef logic signed [TurnWidth-1:0] turn_t;
   typedef struct packed {
     turn_t re;
@@ -119,7 +131,16 @@ module cpr_eq_taps #(
     row_wide_t re;
     row_wide_t im;
   } cplx_row_wide_t;
+  typedef logic signed [AccWidth:0] leaked_t;
+  typedef struct packed {
+    leaked_t re;
+    leaked_t im;
+  } cplx_leaked_t;
   typedef logic signed [WideWidth-1:0] wide_t;
+  typedef struct packed {
+    wide_t re;
+    wide_t im;
+  } cplx_wide_t;
   typedef logic signed [TapWidth:0] tap_wide_t;
   typedef logic [CentreLimitWidth-1:0] limit_t;
   typedef logic [LimitXWidth-1:0] limit_x_t;
@@ -136,14 +157,24 @@ module cpr_eq_taps #(
 
   // Settings of the step, one copy per tap
   typedef struct packed {
-    logic        hold;
-    logic        reload;
-    logic        leak_on;
-    shift_t      lambda;
-    shift_t      mu;
+    logic   hold;
+    logic   reload;
+    logic   leak_on;
+    shift_t lambda;
+    shift_t mu;
+  } step_control_t;
+
+  // Scale of the step, one copy per part of each tap, because a bit of one copy per tap drove both parts'
+  // products and shifts and was the latest path of the tap bank
+  typedef struct packed {
     factor_t     factor;
     norm_shift_t norm_shift;
-  } step_control_t;
+  } scale_t;
+
+  typedef struct packed {
+    scale_t re;
+    scale_t im;
+  } cplx_scale_t;
 
   // Settings of the Y row, one copy per tap of the row
   typedef struct packed {
@@ -264,28 +295,35 @@ module cpr_eq_taps #(
     return (sum > norm_shift_t'(NormShiftBase)) ? sum - norm_shift_t'(NormShiftBase) : '0;
   endfunction
 
-  // r g, one partial product for each bit of r
-  function automatic scaled_t scaled_of(grad_t value, factor_t factor);
-    scaled_t [FactorWidth-1:0] partial;
-    scaled_t sum;
+  // r g by the low and high halves of r, one partial product for each bit
+  function automatic halves_t halves_of(grad_t value, factor_t factor);
+    half_t [FactorWidth-1:0] partial;
+    halves_t halves;
     for (int bit_index = 0; bit_index < int'(FactorWidth); bit_index++) begin
-      partial[bit_index] = factor[bit_index] ? scaled_t'(value) <<< bit_index : '0;
+      partial[bit_index] = factor[bit_index] ? half_t'(value) <<< (bit_index % FactorSplit) : '0;
     end
-    sum = '0;
-    for (int bit_index = 0; bit_index < int'(FactorWidth); bit_index++) begin
-      sum += partial[bit_index];
+    halves = '0;
+    for (int bit_index = 0; bit_index < int'(FactorSplit); bit_index++) begin
+      halves.low += partial[bit_index];
+      halves.high += partial[FactorSplit+bit_index];
     end
-    return sum;
+    return halves;
   endfunction
 
-  // Rounded shifts, (value + 2^(shift-1)) >>> shift, as the floor plus the bit below the shift. The bit is
-  // read from a sign extension as wide as the shift can count, so that every shift, 0 included, reads a real
-  // bit instead of an x, which the equivalence check would otherwise have to leave open.
-  function automatic scaled_t scaled_round_of(scaled_t value, norm_shift_t shift);
+  function automatic scaled_t scaled_of(halves_t halves);
+    return scaled_t'(halves.low) + (scaled_t'(halves.high) <<< FactorSplit);
+  endfunction
+
+  // Rounded shifts, (value + 2^(shift-1)) >>> shift, as the floor plus the bit below the shift. For r g we
+  // keep that bit apart and subtract it in the next stage as the carry of H less the floor, which keeps a
+  // 38-bit increment out of the shift's stage. The bit is read from a sign extension as wide as the shift can
+  // count, so that every shift, 0 included, reads a real bit instead of an x, which the equivalence check
+  // would otherwise have to leave open.
+  function automatic logic scaled_round_of(scaled_t value, norm_shift_t shift);
     logic signed [(1<<NormShiftWidth)-1:0] wide;
-    if (shift == '0) return value;
+    if (shift == '0) return 1'b0;
     wide = (1 << NormShiftWidth)'(value);
-    return (value >>> shift) + scaled_t'(wide[shift-norm_shift_t'(1)]);
+    return wide[shift-norm_shift_t'(1)];
   endfunction
 
   function automatic acc_t leak_round_of(acc_t value, shift_t shift);
@@ -374,17 +412,22 @@ module cpr_eq_taps #(
   lead_t power_lead;
   shift_t turn_shift;
   step_control_t step_control_d;
+  scale_t scale_d;
   row_control_t row_control_d;
   // Synthesis would merge equal registers, so keep marks each copy as its own.
   (* keep *) step_control_t [TapCount-1:0] step_control_q;
+  (* keep *) cplx_scale_t [TapCount-1:0] scale_q;
   (* keep *) row_control_t [RowTaps-1:0] row_control_q;
   (* keep *) logic [TapCount-1:0] stepped_strobe_q;
   (* keep *) logic [RowTaps-1:0] row_strobe_q;
   bank_t leak_q;
+  cplx_halves_t [TapCount-1:0] halves_q;
   cplx_scaled_t [TapCount-1:0] scaled_q;
   bank_t leak_round_q;
-  cplx_scaled_t [TapCount-1:0] scaled_round_q;
-  cplx_step_t [TapCount-1:0] step_q;
+  cplx_scaled_t [TapCount-1:0] scaled_floor_q;
+  cplx_bit_t [TapCount-1:0] scaled_round_q;
+  cplx_leaked_t [TapCount-1:0] leaked_q;
+  cplx_wide_t [TapCount-1:0] unsaturated_q;
   bank_t pending_set_q;
   cplx_turn_parts_t [RowTaps-1:0] turn_parts_q;
   cplx_turn_t [RowTaps-1:0] turn_q;
@@ -493,9 +536,8 @@ module cpr_eq_taps #(
     step_control_d.leak_on = result_i.window.settings.lambda != '0;
     step_control_d.lambda = result_i.window.settings.lambda;
     step_control_d.mu = step_shift;
-    step_control_d.factor = StepFactors[power_lead.fraction];
-    step_control_d.norm_shift =
-        norm_shift_of(power_lead.position, step_shift, result_i.window.window_log);
+    scale_d.factor = StepFactors[power_lead.fraction];
+    scale_d.norm_shift = norm_shift_of(power_lead.position, step_shift, result_i.window.window_log);
 
     row_control_d.rebuild = !result_i.los && !result_i.reload && result_i.reinit;
     row_control_d.turn = !result_i.los && !result_i.reload && !result_i.reinit &&
@@ -515,6 +557,7 @@ module cpr_eq_taps #(
       stepped_strobe_q <= '0;
       row_strobe_q     <= '0;
       step_control_q   <= '0;
+      scale_q          <= '0;
       row_control_q    <= '0;
       centre_control_q <= '0;
     end else begin
@@ -526,6 +569,7 @@ module cpr_eq_taps #(
       if (result_valid_i) begin
         for (int index = 0; index < int'(TapCount); index++) begin
           step_control_q[index] <= step_control_d;
+          scale_q[index] <= '{re: scale_d, im: scale_d};
         end
         for (int index = 0; index < int'(RowTaps); index++) begin
           row_control_q[index] <= row_control_d;
@@ -535,7 +579,7 @@ module cpr_eq_taps #(
     end
   end
 
-  // Leakage and r g
+  // Leakage and r g by halves of r, then the halves added and the leak rounded
   always_ff @(posedge clk_i) begin
     if (form_stage_q[StageLeak]) begin
       for (int index = 0; index < int'(TapCount); index++) begin
@@ -545,34 +589,38 @@ module cpr_eq_taps #(
         leak_q[index].im <= leak_of(
             h_q[index].im, step_control_q[index].leak_on, step_control_q[index].lambda
         );
-        scaled_q[index].re <= scaled_of(
-            grad_i[index/Taps][index%Taps].re, step_control_q[index].factor
-        );
-        scaled_q[index].im <= scaled_of(
-            grad_i[index/Taps][index%Taps].im, step_control_q[index].factor
-        );
+        halves_q[index].re <= halves_of(grad_i[index/Taps][index%Taps].re, scale_q[index].re.factor);
+        halves_q[index].im <= halves_of(grad_i[index/Taps][index%Taps].im, scale_q[index].im.factor);
       end
     end
-  end
-
-  // Rounded terms, then the step
-  always_ff @(posedge clk_i) begin
-    if (form_stage_q[StageRound]) begin
+    if (form_stage_q[StageScaled]) begin
       for (int index = 0; index < int'(TapCount); index++) begin
-        scaled_round_q[index].re <= scaled_round_of(
-            scaled_q[index].re, step_control_q[index].norm_shift
-        );
-        scaled_round_q[index].im <= scaled_round_of(
-            scaled_q[index].im, step_control_q[index].norm_shift
-        );
+        scaled_q[index].re <= scaled_of(halves_q[index].re);
+        scaled_q[index].im <= scaled_of(halves_q[index].im);
         leak_round_q[index].re <= leak_round_of(leak_q[index].re, step_control_q[index].mu);
         leak_round_q[index].im <= leak_round_of(leak_q[index].im, step_control_q[index].mu);
       end
     end
+  end
+
+  // Shifted r g with its rounding bit and H less the rounded leak, then H less both
+  always_ff @(posedge clk_i) begin
+    if (form_stage_q[StageRound]) begin
+      for (int index = 0; index < int'(TapCount); index++) begin
+        scaled_floor_q[index].re <= scaled_q[index].re >>> scale_q[index].re.norm_shift;
+        scaled_floor_q[index].im <= scaled_q[index].im >>> scale_q[index].im.norm_shift;
+        scaled_round_q[index].re <= scaled_round_of(scaled_q[index].re, scale_q[index].re.norm_shift);
+        scaled_round_q[index].im <= scaled_round_of(scaled_q[index].im, scale_q[index].im.norm_shift);
+        leaked_q[index].re <= leaked_t'(h_q[index].re) - leaked_t'(leak_round_q[index].re);
+        leaked_q[index].im <= leaked_t'(h_q[index].im) - leaked_t'(leak_round_q[index].im);
+      end
+    end
     if (form_stage_q[StageStep]) begin
       for (int index = 0; index < int'(TapCount); index++) begin
-        step_q[index].re <= step_t'(scaled_round_q[index].re) + step_t'(leak_round_q[index].re);
-        step_q[index].im <= step_t'(scaled_round_q[index].im) + step_t'(leak_round_q[index].im);
+        unsaturated_q[index].re <= wide_t'(leaked_q[index].re) - wide_t'(scaled_floor_q[index].re) -
+            wide_t'({1'b0, scaled_round_q[index].re});
+        unsaturated_q[index].im <= wide_t'(leaked_q[index].im) - wide_t'(scaled_floor_q[index].im) -
+            wide_t'({1'b0, scaled_round_q[index].im});
       end
     end
   end
@@ -621,8 +669,8 @@ module cpr_eq_taps #(
           end else if (step_control_q[index].reload) begin
             pending_set_q[index] <= Spike[index];
           end else begin
-            pending_set_q[index].re <= saturate(wide_t'(h_q[index].re) - wide_t'(step_q[index].re));
-            pending_set_q[index].im <= saturate(wide_t'(h_q[index].im) - wide_t'(step_q[index].im));
+            pending_set_q[index].re <= saturate(unsaturated_q[index].re);
+            pending_set_q[index].im <= saturate(unsaturated_q[index].im);
           end
         end
       end
@@ -668,18 +716,18 @@ module cpr_eq_taps #(
             limit_part_t'(measure.energy_product[LimitChunk*chunk+:LimitChunk]);
       end
     end
-    if (form_stage_q[StageRound]) begin
+    if (form_stage_q[StageScaled]) begin
       limit_x_q <= limit_x_t'(limit_x_parts_q[0]) + (limit_x_t'(limit_x_parts_q[1]) << LimitChunk);
       for (int half = 0; half < 2; half++) begin
         limit_y_halves_q[half] <= limit_x_t'(limit_y_parts_q[2*half]) +
             (limit_x_t'(limit_y_parts_q[2*half+1]) << LimitChunk);
       end
     end
-    if (form_stage_q[StageStep]) begin
+    if (form_stage_q[StageRound]) begin
       rule_x_q <= (limit_x_t'(measure.moment_x_abs) << 2) > limit_x_q;
       limit_y_q <= limit_y_t'(limit_y_halves_q[0]) + (limit_y_t'(limit_y_halves_q[1]) << (2 * LimitChunk));
     end
-    if (form_stage_q[StageStepped]) begin
+    if (form_stage_q[StageStep]) begin
       rule_y_q <= (limit_y_t'(measure.diff_abs) << 2) > limit_y_q;
     end
   end
@@ -794,6 +842,12 @@ module cpr_eq_taps #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) step_control_q[index] == step_control_q[0]);
   end
 
+  for (genvar index = 0; index < TapCount; index++) begin : g_scale_copies
+    a_scale_copies_agree :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     scale_q[index].re == scale_q[0].re && scale_q[index].im == scale_q[0].re);
+  end
+
   for (genvar index = 1; index < RowTaps; index++) begin : g_row_copies
     a_row_copies_agree :
     assert property (@(posedge clk_i) disable iff (!rst_ni) row_control_q[index] == row_control_q[0]);
@@ -844,7 +898,7 @@ module cpr_eq_taps #(
                    (report_q.measured || !report_q.shift));
   a_limits_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   form_stage_q[StageStepped] |->
+                   form_stage_q[StageStep] |->
                    longint'(limit_x_q) == longint'(centre_control_q.limit_x) * longint'(measure.energy_x) &&
                    longint'(limit_y_q) ==
                    longint'(centre_control_q.limit_y) * longint'(measure.energy_product));
@@ -895,19 +949,16 @@ module cpr_eq_taps #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      form_stage_q[StageStepped] && !step_control_q[index].hold &&
                      !step_control_q[index].reload |=>
-                     (step_q[index].re >= 0 ? pending_set_q[index].re <= h_q[index].re :
-                                              pending_set_q[index].re >= h_q[index].re) &&
-                     (step_q[index].im >= 0 ? pending_set_q[index].im <= h_q[index].im :
-                                              pending_set_q[index].im >= h_q[index].im));
+                     (unsaturated_q[index].re <= wide_t'(h_q[index].re) ?
+                          pending_set_q[index].re <= h_q[index].re :
+                          pending_set_q[index].re >= h_q[index].re) &&
+                     (unsaturated_q[index].im <= wide_t'(h_q[index].im) ?
+                          pending_set_q[index].im <= h_q[index].im :
+                          pending_set_q[index].im >= h_q[index].im));
   end
 
-  // The step's scale follows P as $clog2 finds its leading one, and the step is the whole product and leak,
-  // each rounded by adding half before the shift
-  typedef struct packed {
-    factor_t     factor;
-    norm_shift_t norm_shift;
-  } scale_t;
-
+  // The step's scale follows P as $clog2 finds its leading one, and H less the step agrees with the whole
+  // product and leak, each rounded by adding half before the shift
   function automatic scale_t scale_reference(input_power_t power, shift_t mu,
                                              int unsigned window_log);
     longint unsigned value;
@@ -945,26 +996,36 @@ module cpr_eq_taps #(
 
   a_step_scale :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   result_valid_i |-> {step_control_d.factor, step_control_d.norm_shift} ==
-                   scale_reference(
+                   result_valid_i |-> scale_d == scale_reference(
       result_i.input_power, step_shift, int'(result_i.window.window_log)
   ));
+
+  // The product taken in halves of r agrees with the whole one
+  for (genvar index = 0; index < TapCount; index++) begin : g_scaled_halves
+    a_scaled_halves :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     form_stage_q[StageRound] |->
+                     longint'(scaled_q[index].re) ==
+                     longint'(grad_scaled_q[index].re) * longint'(scale_q[index].re.factor) &&
+                     longint'(scaled_q[index].im) ==
+                     longint'(grad_scaled_q[index].im) * longint'(scale_q[index].im.factor));
+  end
 
   for (genvar index = 0; index < TapCount; index++) begin : g_step_exact
     a_step_exact :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      form_stage_q[StageStepped] |->
-                     longint'(step_q[index].re) == step_reference(
+                     longint'(unsaturated_q[index].re) == longint'(h_q[index].re) - step_reference(
         grad_scaled_q[index].re,
         leak_q[index].re,
-        step_control_q[index].factor,
-        step_control_q[index].norm_shift,
+        scale_q[index].re.factor,
+        scale_q[index].re.norm_shift,
         step_control_q[index].mu
-    ) && longint'(step_q[index].im) == step_reference(
+    ) && longint'(unsaturated_q[index].im) == longint'(h_q[index].im) - step_reference(
         grad_scaled_q[index].im,
         leak_q[index].im,
-        step_control_q[index].factor,
-        step_control_q[index].norm_shift,
+        scale_q[index].im.factor,
+        scale_q[index].im.norm_shift,
         step_control_q[index].mu
     ));
   end

@@ -13,7 +13,7 @@ ANGLE_WIDTH = 16
 FILTERS = 4
 XX, XY, YX, YY = 0, 1, 2, 3
 K_UPDATE = 56
-LATENCY_FORM = 9
+LATENCY_FORM = 10
 # A window's result reaches the tap bank no sooner than ingress, FIR, error unit and correlator allow
 RESULT_DELAY_MIN = 1 + 4 + 32 + 8
 MOVED_DELAY = LATENCY_FORM
