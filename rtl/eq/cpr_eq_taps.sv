@@ -333,9 +333,11 @@ module cpr_eq_taps #(
     return acc_t'((wide >>> shift) + leak_wide_t'({1'b0, wide[shift-shift_t'(1)]}));
   endfunction
 
-  // The turn's shift is at least 16, so it never needs the unshifted case
+  // The turn's shift is at least 16, so it never needs the unshifted case. The bit's index is taken in the
+  // shift's own five bits, so that it never passes the end of D H and leaves no x for the equivalence check.
   function automatic row_wide_t turned_of(turn_t value, shift_t shift);
-    return row_wide_t'(value >>> shift) + row_wide_t'(value[TurnIndexWidth'(shift-shift_t'(1))]);
+    return row_wide_t'(value >>> shift) +
+        row_wide_t'(value[TurnIndexWidth'(shift_t'(shift - shift_t'(1)))]);
   endfunction
 
   // A part of D H, with H split into a signed high half and an unsigned low half
