@@ -18,9 +18,9 @@ Digital Signal Processing", J. Lightwave Technol., 2009.
  APB4 -----> regs (shadowed settings, applied at a frame start) ---> every unit
 ```
 
-The design is described in `doc/design.rst`, the ports and registers in `doc/interface.rst`, the tests in
-`doc/test_plan.rst` and the review findings in `doc/design_review.rst`. Software finds the register map in
-`sw/include/cpr_regs.h`.
+The design is described in [Alterf-CPR design](doc/design.rst), the ports and registers in [Alterf-CPR
+interface](doc/interface.rst), the tests in [Test plan](doc/test_plan.rst) and the review findings in [Design
+review](doc/design_review.rst). Software finds the register map in `sw/include/cpr_regs.h`.
 
 The repository also holds two of the engine's companion blocks, each in its own subtrees: a 2x2 butterfly
 equalizer with CMA and DD adaptation (`rtl/eq/`, `dv/eq/`, `doc/eq/`, `syn/eq/`) and an overlap-save
@@ -30,14 +30,15 @@ together.
 
 ## Release 1.2
 
-This repository is release 1.2. It holds the carrier recovery engine as released in 1.0 and the butterfly
-equalizer as released in 1.1, whose RTL has not changed since, and the first release of the dispersion
-compensator. The engine's `ID` register reads 0x4350_5210 (revision 1.0 of the engine), the equalizer's
-0x4551_5510 (revision 1.0 of the equalizer) and the compensator's 0x4344_4310 (revision 1.0 of the
-compensator). The fields of each are described in the interface documents. The compensator's figures were
-measured on the RTL of this release by the make target named in their row. The engine's and the equalizer's
-figures come from the release runs of 1.0 and 1.1 on the same RTL, as their sections say, and the CI run
-below is that of release 1.2. The release does not include:
+This repository holds release 1.2 and two changes made since. The equalizer's step is normalized by the
+window's input power, with `STEP` resetting to 0x0200_0404, and the top of every block gates its handshake
+and APB outputs with `rst_ni`, so that the assertion of the reset reaches the ports in step with the clock.
+Apart from these, it holds the carrier recovery engine as released in 1.0, the butterfly equalizer as
+released in 1.1 and the first release of the dispersion compensator. The engine's `ID` register reads
+0x4350_5210 (revision 1.0 of the engine), the equalizer's 0x4551_5510 (revision 1.0 of the equalizer) and the
+compensator's 0x4344_4310 (revision 1.0 of the compensator). The fields of each are described in the
+interface documents. Each block's section says which figures were measured on the current RTL and which come
+from an earlier release run, and the CI run below is on the current RTL. It does not include:
 
 - a layout of a full build, which is synthesized and timed only (the specification leaves the full width to
   synthesis and routes a reduced build of each block: 12 lanes of the engine and the equalizer, N = 32 of the
@@ -82,11 +83,13 @@ the unit testbenches. Each check leaves its log under `build/results/`, and each
 time under `build/results/steps/`. A failing test listed in `dv/known_issues.txt`, `dv/eq/known_issues.txt`
 or `dv/cd/known_issues.txt` is reported but does not fail the run.
 
-In a clean clone of release 1.2 with an empty HOME, `.ci/run` took 24 minutes (1,430 s) on 8 cores, within
-the 60 minutes that CI allows for the three blocks, and ended with 595 passed and 9 failed. The failures are
-the listed known issues, the engine's one and the compensator's eight impulse checks. The proofs' lane was
-the longest (24 minutes), and the compensator's lane took 9 minutes (cases 2.6, targets 0.4, coverage 5.4
-and mutants 0.6 minutes).
+In a clean clone with an empty HOME, `.ci/run` took 26 minutes (1,520 s in `make ci`) on 8 cores shared with
+an equivalence check, within the 60 minutes that CI allows for the three blocks, and ended with 610 passed and
+10 failed. The failures are the listed known issues, the engine's one, the equalizer's 12-lane acquisition at
+48 LSB per axis and the compensator's eight impulse checks. The proofs' lane was the longest (25 minutes).
+The model tests took 20 minutes, 17 of them the equalizer's, the equalizer's lane 19 minutes (cases 11.9,
+targets 1.2, coverage 4.2 and mutants 1.5 minutes) and the compensator's lane 8 minutes (cases 1.9, targets
+0.3, coverage 5.4 and mutants 0.7 minutes). The peak memory of a step was 3.2 GB.
 
 | Target | What it runs |
 | --- | --- |
@@ -106,22 +109,25 @@ The longer flows and a few extra checks are run by hand, outside CI:
 | `make eq-synth` | synthesis of the equalizer's 48-lane build at the slow corner, area per unit, slack and products |
 | `make pnr` | synthesis and layout of the engine's 12-lane build at the slow and fast corners, with a check of the flow's reports |
 | `make equiv` | equivalence of the engine's 12-lane netlist (by default the synthesized one, `EQUIV_NETLIST` for the routed one) to its RTL |
-| `make gls` | six of the engine's 12-lane cases on the RTL and then on a 12-lane netlist (`GLS_NETLIST`), every flip-flop starting at X |
+| `make gls` | seven of the engine's 12-lane cases on the RTL and then on a 12-lane netlist (`GLS_NETLIST`), every flip-flop starting at X |
 | `make eq-pnr` | synthesis and layout of the equalizer's 12-lane build at the slow and fast corners, with the same check of the flow's reports |
 | `make eq-equiv` | equivalence of the equalizer's 12-lane netlist (by default the one the router starts from, `EQ_EQUIV_NETLIST` for the routed one) to its RTL |
-| `make eq-gls` | six of the equalizer's 12-lane cases on the RTL and then on a 12-lane netlist (`EQ_GLS_NETLIST`), every flip-flop starting at X |
+| `make eq-gls` | eight of the equalizer's 12-lane cases on the RTL and then on a 12-lane netlist (`EQ_GLS_NETLIST`), every flip-flop starting at X |
 | `make cd-synth` | synthesis of the compensator's full build at the slow corner, area per unit, slack per unit and twiddle products per transform |
 | `make cd-pnr` | synthesis and layout of the compensator's layout build (N = 32) at the slow and fast corners, with the same check of the flow's reports |
 | `make cd-equiv` | equivalence of the compensator's layout netlist (by default the one the router starts from, `CD_EQUIV_NETLIST` for the routed one) to its RTL |
-| `make cd-gls` | six of the compensator's layout-build cases on the RTL and then on a layout netlist (`CD_GLS_NETLIST`), every flip-flop starting at X |
+| `make cd-gls` | seven of the compensator's layout-build cases on the RTL and then on a layout netlist (`CD_GLS_NETLIST`), every flip-flop starting at X |
 | `make format-check` | Verible formatting of `rtl/` and `dv/` |
 
 The tools behind each step and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-The engine's RTL has not changed since release 1.0. Every figure below was measured on it by the make target
-named in its row, in the release run of 1.0 unless the row says that it was rerun for release 1.1.
+The engine's RTL has changed since release 1.0 only in its top, which gates the handshake and APB outputs and
+the output beat's flags with `rst_ni`. Every figure below was measured by the make target named in its row,
+on the current RTL where the row says so and otherwise in the release run of 1.0 or 1.1. The gating adds a
+few gates at the ports and does not change the function of any beat, so the accuracy figures of those runs
+stand, and every case of `make test` reruns in CI.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -136,34 +142,36 @@ named in its row, in the release run of 1.0 unless the row says that it was reru
 | Differential QPSK, zero linewidth | BER about twice the coherent BER | ratio 2.003 (limit 2 ± 0.165 from the error counts), 0.74 dB | `make test` (`target_diff_qpsk_ratio`) |
 | Frequency loop pull-in, ±0.3 to ±0.98 Rs/8 | within about 40/μ beats | 11 of 11 cases, at most 122 beats at μ = 2^-5 (bound 1,280) and 330 at 2^-7 (bound 5,120) | `make test` (`target_freq_acquire_*`) |
 | Filter against the serial direct form, 48 lanes | within one output LSB | at most 0.75 LSB over β up to 255/256, D 0 to 16, noisy, noise-free and constant full-scale input, gaps near and far | `make test` (`model/test_model`, `model/filter_lsb_noise_free`) |
-| Standard-cell area, 48 lanes | under 0.45 mm2 | 0.2463 mm2 (filter 0.120), 1.69 million cells | `make synth` |
-| Filter multiplies | at most 10 per symbol per polarization | 7.08 (680 a beat, 14.17 per lane for both polarizations) | `make synth` |
-| Clock, 48 lanes, slow corner | 360 MHz | met by +7.0 ps with the placement estimate of synthesis, missed by 270 ps with ideal clocks and no buffer repair (known issue) | `make synth` |
-| Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 403,368 cells from synthesis and 455,343 after layout, 0.0637 mm2 at 58.7 percent utilization. All 526,283 nets routed with 0 DRC violations. WC setup +290.0 ps and hold +51.8 ps, BC setup +1006.6 ps and hold +20.1 ps. These figures were rerun for release 1.1 and equal those of the release run of 1.0. It took 1.3 min of synthesis and 27.5 min of layout on 4 threads, on a machine shared with another layout | `make pnr` |
-| Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 28 minutes on 8 threads, on a machine shared with other runs | `make equiv` (`EQUIV_NETLIST=build/pnr/out/cpr_top_layout.v EQUIV_STAGES=build/pnr/out/stages`) |
-| Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`) pass on the RTL and on the routed netlist (455,343 cells), every flip-flop starting at X. The testbench checks that every control output, the output beat's flags and lane vectors included, is known once reset is released. Rerun for release 1.1 on the routed netlist of the layout above, 14 of 14 checks passed in 68 s on 4 jobs. `regs_all` and `regs_new`, named in `GLS_CASES`, also pass on both (6 of 6 checks) | `make gls` (`GLS_NETLIST=build/pnr/out/cpr_top_layout.v`) |
+| Standard-cell area, 48 lanes | under 0.45 mm2 | 0.2464 mm2 (filter 0.120), 1.69 million cells, current RTL | `make synth` |
+| Filter multiplies | at most 10 per symbol per polarization | 7.08 (680 a beat, 14.17 per lane for both polarizations), current RTL | `make synth` |
+| Clock, 48 lanes, slow corner | 360 MHz | missed by 12.0 ps with the placement estimate of synthesis and by 255.7 ps with ideal clocks and no buffer repair, both in the filter, current RTL (known issue) | `make synth` |
+| Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 404,519 cells from synthesis and 455,165 after layout, 0.0638 mm2 at 58.8 percent utilization, current RTL. All 525,995 nets routed with 0 DRC violations. WC setup +280.6 ps and hold +49.9 ps, BC setup +987.8 ps and hold +19.8 ps. The assertion of `rst_ni` reaches the 63 outputs it gates with setup and hold slack of +868.3 and +311.9 ps at WC and +1269.0 and +204.8 ps at BC, and no output is changed by a flip-flop's clear without such a timed path. It took 1.8 min of synthesis and 32.2 min of layout on 3 threads, with a peak of 6.1 GB in detailed routing, on a machine shared with other runs | `make pnr` |
+| Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 25 minutes on 4 threads with a peak of 9.2 GB, current RTL, on a machine shared with other runs | `make equiv` (`EQUIV_NETLIST=build/pnr/out/cpr_top_layout.v EQUIV_STAGES=build/pnr/out/stages`) |
+| Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | seven cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`, `reset_held_transfers`) pass on the RTL and on the routed netlist of the layout above (455,165 cells), current RTL, every flip-flop starting at X. The testbench checks that every control output, the output beat's flags and lane vectors included, is known once reset is released. 16 of 16 checks passed, the netlist runs in 46 s with two at a time | `make gls` (`GLS_NETLIST=build/pnr/out/cpr_top_layout.v`) |
 | Mixed use, 30,000 beats a case | bit-exact against the model, no hang (cycle watchdog) | both soak cases pass, each with random backpressure and gaps, settings, APPLY, CANCEL, RESTART, CLEAR, refused accesses and six resets | `make test` (`soak_random_mix_*`) |
-| Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,559 of 1,601), 96.2 percent of branches (754 of 784), no exclusions, 29 of 29 cover points, rerun for release 1.1 | `make coverage` |
+| Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,568 of 1,610), 96.2 percent of branches (758 of 788), no exclusions, 32 of 32 cover points, current RTL | `make coverage` |
 | Formal proofs | lane order, nothing lost or duplicated, at most one correction per pilot | unbounded: stream order on the 4-lane skeleton, the pilot judgement at 12 and 48 lanes, the ingress slots at 48 lanes and the port rules of the 12-lane top; bounded to 54 cycles on the 12-lane top: each beat delivered exactly once, in order, lanes in place, and within 38 cycles while `out_ready` is high (known issue) | `make formal` |
 | Mutants | every deliberate test bug caught, at most two waived | 40 rows: 39 caught, 1 waived as equivalent (`wiener.1.1`, reason in the table). Six of the rows, added for release 1.1, were drawn in parts of the slip corrector (pilot judgement, confirmation, margin test, quadrant update) and of the filter's beat loop (start select, saturation). All 40 were rerun for release 1.1 | `make mutants` |
 
-Per unit, `make synth` gives the following area and worst slack with ideal clocks and no buffer repair. The
-run took 4.3 minutes on 8 threads.
+Per unit, `make synth` gives the following area and worst slack with ideal clocks and no buffer repair, on
+the current RTL. The run took 3.7 minutes on 3 threads with a peak of 6.1 GB, on a machine shared with other
+runs.
 
 | Unit | Area (mm2) | Worst slack, ideal clocks |
 | --- | --- | --- |
-| filter | 0.120 | -270 ps (2,042 endpoints, the multiply-adds of the late lanes, the lag term and the rescaled copy) |
-| unwrap | 0.030 | -53 ps (21 endpoints, CORDIC stages) |
-| modulation removal | 0.023 | -43 ps (24 endpoints) |
+| filter | 0.120 | -255.7 ps (1,345 endpoints, the beat loop's start copy, the late lanes' multiply-adds and the lag term) |
+| unwrap | 0.030 | -73.6 ps (56 endpoints, CORDIC stages) |
+| modulation removal | 0.023 | -77.1 ps (29 endpoints) |
 | final derotation | 0.021 | met |
 | symbol delay lines | 0.026 | met |
 | frequency derotator | 0.016 | met |
-| frequency estimator | 0.009 | +6.5 ps |
+| frequency estimator | 0.009 | +101.1 ps |
 | ingress | 0.001 | met |
 | registers and monitors | 0.001 | met |
 
 These slacks move by up to about 100 ps between runs of logically similar RTL. Runs of earlier versions put
-the filter between -236 and -304 ps and modulation removal between -73 and +4 ps.
+the filter between -236 and -304 ps, modulation removal between -77 and +4 ps and the unwrap between -74 and
+-43 ps.
 
 ## Layout
 
@@ -171,9 +179,11 @@ The 12-lane build (`cpr_top_layout`) is synthesized as in `make synth`, with no 
 and routed by the stock OpenROAD flow for ASAP7 with the constraints of `syn/cpr.sdc`, at the slow (WC) and
 fast (BC) corners. The flow's settings are in `syn/layout/`. The core is sized for 55 percent utilization
 before repair, with a placement density of 0.65. `make pnr` fails unless every net is routed, the router
-leaves no DRC violation, and setup and hold are met at both corners at 360 MHz. It leaves the routed netlist,
-its constraints, parasitics and reports in `build/pnr/out`, and the figures in `build/pnr/out/summary.txt`.
-The whole 12-lane build is routed in one run.
+leaves no DRC violation, and setup and hold are met at both corners at 360 MHz. The constraints false-path
+only the release of `rst_ni`, and the check also fails when its assertion misses setup or hold at an output it
+gates, or when a flip-flop's clear can change an output that has no timed path from `rst_ni`. It leaves the
+routed netlist, its constraints, parasitics and reports in `build/pnr/out`, and the figures in
+`build/pnr/out/summary.txt`. The whole 12-lane build is routed in one run.
 
 ## Butterfly equalizer
 
@@ -181,10 +191,11 @@ The repository also holds the first companion block, a 2x2 butterfly equalizer w
 decision-directed (DD) adaptation. It is usable alone: its own top (`cpr_eq_top`, 48 lanes, and
 `cpr_eq_top_layout`, 12 lanes), configuration struct, file list (`rtl/eq/cpr_eq.f`), APB4 registers
 (`sw/include/cpr_eq_regs.h`), tests and documents, and it shares only the generic leaf modules of `rtl/`
-(reset synchronizer, delay line, output buffer, CORDIC and sine table) with the engine. Each cycle it takes
-96 X and 96 Y samples at two samples per symbol and hands 48 X and 48 Y symbols on a fixed 7 cycles later.
-The design is described in `doc/eq/design.rst`, the ports and registers in `doc/eq/interface.rst`, the
-tests in `doc/eq/test_plan.rst` and the review findings in `doc/eq/design_review.rst`.
+(reset synchronizer, delay line, output buffer, CORDIC and sine table) with the engine. Each cycle it takes 96
+X and 96 Y samples at two samples per symbol and hands 48 X and 48 Y symbols on a fixed 7 cycles later. The
+design is described in [Butterfly equalizer design](doc/eq/design.rst), the ports and registers in [Butterfly
+equalizer interface](doc/eq/interface.rst), the tests in [Equalizer test plan](doc/eq/test_plan.rst) and the
+review findings in [Equalizer design review](doc/eq/design_review.rst).
 
 ```
  timing recovery                                                              carrier recovery
@@ -212,10 +223,10 @@ tests in `doc/eq/test_plan.rst` and the review findings in `doc/eq/design_review
 - An open-loop carrier tracker on the adaptation subset (a sixth of the lanes): a smoothed differential
   fourth-power frequency estimate over ±Rs/8, a phase accumulator and a per-beat phase θ = arg(-S)/4 per
   polarization, with QPSK partitioning in 16QAM.
-- One tap update a window from 24-bit accumulators, applied at a fixed beat (56) of the next window, with
-  rounding, saturation, leakage, freeze, tap reset, a loss-of-signal guard, a centre-spike reload when an
-  output dies, Y-row reinitialization by the unitary constraint when the outputs correlate at lags -1, 0
-  or +1, and a turn of the Y row towards the X phase.
+- One tap update a window from 24-bit accumulators, its step divided by the window's length and input power,
+  applied at a fixed beat (56) of the next window, with rounding, saturation, leakage, freeze, tap reset, a
+  loss-of-signal guard, a centre-spike reload when an output dies, Y-row reinitialization by the unitary
+  constraint when the outputs correlate at lags -1, 0 or +1, and a turn of the Y row towards the X phase.
 - Row centring, which keeps the X and Y outputs on the same symbol for the carrier recovery engine. Each
   window measures the tap-energy centroid of both rows on taps smoothed by a 1 4 6 4 1 kernel, and moves
   both rows, or the Y row alone, by one symbol when the X row is more than 1.5 taps off centre or the rows
@@ -226,40 +237,43 @@ tests in `doc/eq/test_plan.rst` and the review findings in `doc/eq/design_review
 
 ### Measured results
 
-Every figure below was measured on the RTL of release 1.1 by the make target named in its row.
+Every figure below was measured on the current RTL, with its normalized step and its reset gates, by the make
+target named in its row.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Latency | fixed, at most 12 cycles | 7 cycles for every beat (`centre_spike_back_to_back`, `gap_stall_same_a`) | `make test` |
 | Centre spike, noise-free | output equals the input delayed by two symbols | bit-exact in every lane, back to back and with gaps and backpressure | `make test` (`centre_spike_*`) |
-| Accuracy, QPSK and 16QAM | converged output SNR of the RTL within 0.3 dB of the float64 model | RTL minus float64 from -0.01 to -0.16 dB over the 14 cases with an SNR target (QPSK -0.01 to -0.06 dB, 16QAM -0.12 to -0.16 dB) | `make test` (`eq_targets.py`) |
-| CMA acquisition, model, 100 random channels | within 3,840 beats on at least 99 of 100, no degenerate end state | 100 of 100 in both the float64 and the bit-true model, median 917 and at most 3,392 beats (bit-true), no degenerate end state. No channel ends with the outputs a symbol apart (DGD up to 0.5 symbol). Rows moved 25 times on 22 channels in each model, all before beat 3,840. `cma_acquire_qpsk` and `cma_acquire_16qam` converge in the RTL | `make test` (`test_cma_acquisition`) |
-| X-Y delay, model, 100 random channels with DGD up to 0.3 symbol and the tracking runs | outputs on the same symbol on all, no row move after convergence | met. No channel ends with the outputs a symbol apart in either model. Rows moved 13 times on 13 channels in the bit-true model and 17 times on 16 channels in the float64 model, all in windows that end by beat 2,496. Aligned pairs end with centroids at most 0.62 tap apart (0.61 in float64), the windows that moved a Y row saw 1.00 to 1.60 taps, and a move changed the moved row's centroid by 1.84 to 2.02 taps. The twelve tracking runs of each model (three channels, CMA and DD, 50 krad/s and still) end on the same symbol without a move | `make test` (`test_row_centring`) |
+| Accuracy, QPSK and 16QAM | converged output SNR of the RTL within 0.3 dB of the float64 model | RTL minus float64 from -0.02 to -0.21 dB over the 14 cases with an SNR target, the largest in `register_switch_cma_dd_16qam` | `make test` (`eq_targets.py`) |
+| CMA acquisition, model, 100 random channels | within 3,840 beats on at least 99 of 100, no degenerate end state | 100 of 100 in the float64 model (median 1,141 and at most 3,392 beats) and 99 of 100 in the bit-true model (median 1,195 beats, the last channel at 4,011), no degenerate end state. No channel ends with the outputs a symbol apart (DGD up to 0.5 symbol). Rows moved 24 times on 22 channels in each model, all before beat 3,840. `cma_acquire_qpsk` and `cma_acquire_16qam` converge in the RTL | `make test` (`test_cma_acquisition`) |
+| CMA acquisition across the input range, model, 100 random channels a level | the same at 32 and 48 LSB per axis QPSK | 100 of 100 at both levels in the float64 model, 99 of 100 at 32 and 100 of 100 at 48 LSB in the bit-true model (at most 3,840 beats at 48), no degenerate end state; 0.55 percent of the input samples clip at 48 LSB | `make test` (`test_cma_acquisition_range`) |
+| CMA from reset at unity gain, 45 LSB per axis QPSK | the cost mean((\|o\|^2 - R2)^2) / R2^2 of each polarization stays below 0.02 | 0.0041 (X) and 0.0040 (Y) over the last 400 of 2,500 beats in the RTL, bit-exact against the model | `make test` (`cma_unity_gain`) |
+| X-Y delay, model, 100 random channels with DGD up to 0.3 symbol and the tracking runs | outputs on the same symbol on all, no row move after convergence | met. No channel ends with the outputs a symbol apart in either model. Rows moved 14 times on 13 channels in the bit-true model and 15 times on 14 channels in the float64 model, all in windows that end by beat 3,648. Aligned pairs end with centroids at most 0.61 tap apart (0.63 in float64), the windows that moved a Y row saw 1.00 to 1.63 taps, and a move changed the moved row's centroid by 1.89 to 2.02 taps. The twelve tracking runs of each model (three channels, CMA and DD, 50 krad/s and still) end on the same symbol without a move | `make test` (`test_row_centring`) |
 | X-Y delay, RTL | outputs on the same symbol | 0 symbols in the four `centring_*` cases: a Y row loaded a symbol late is moved back in the first window, an X row two taps off centre moves both rows, a Y row two symbols late is moved to lag 0 and reinitialized, and 0.3 symbol of DGD with half a sample of sampling offset and a 50 krad/s rotation over 8,000 beats makes no move | `make test` (`centring_*`) |
-| Polarization rotation of 50 krad/s at 16 GBd | at most 0.5 dB penalty, CMA and DD | at most 0.08 dB in the model (three channels, CMA and DD); 0.03 dB (CMA) and 0.03 dB (DD) in the RTL | `make test` (`pol_rotation_50krad`, `test_targets_model`) |
-| DD against CMA, 16QAM, equal step | DD's steady-state SNR above CMA's | +0.76 to +0.94 dB in the bit-true model (three channels); +4.07 dB in the RTL case, whose CMA stretch is shorter | `make test` (`register_switch_cma_dd_16qam`, `test_targets_model`) |
+| Polarization rotation of 50 krad/s at 16 GBd | at most 0.5 dB penalty, CMA and DD | at most 0.13 dB in the model (three channels, CMA and DD); 0.05 dB (CMA) and 0.06 dB (DD) in the RTL | `make test` (`pol_rotation_50krad`, `test_targets_model`) |
+| DD against CMA, 16QAM, equal step | DD's steady-state SNR above CMA's | +0.72 to +0.87 dB in the bit-true model (three channels); +8.71 dB in the RTL case, whose CMA stretch is shorter | `make test` (`register_switch_cma_dd_16qam`, `test_targets_model`) |
 | DD across frequency offset and linewidth | works at ±Rs/8 and linewidth × T up to 1e-4 | DD converges and ends above its CMA start at offsets of -Rs/8, -Rs/16, 0, +Rs/16 and +Rs/8 with linewidth × T 1e-4 (model) | `make test` (`test_targets_model`) |
-| X-Y output phase difference, modulo a quarter turn | within 3 degrees | at most 0.31 degrees over 100 channels (bit-true model); 0.04 and -0.09 degrees in the RTL cases | `make test` (`retarder_xy_phase`, `random_unitary_xy_phase`, `test_targets_model`) |
+| X-Y output phase difference, modulo a quarter turn | within 3 degrees | at most 0.28 degrees over 100 channels (bit-true model); 0.04 and -0.10 degrees in the RTL cases | `make test` (`retarder_xy_phase`, `random_unitary_xy_phase`, `test_targets_model`) |
 | Mixed use, 30,000 beats | bit-exact against the model, no hang (cycle watchdog) | `soak_mixed` passes with random backpressure, gaps, mode switches with row centring on and off, random centring limits, freeze, tap reads and writes, loss of signal, commands, refused accesses and six resets. Its 2,700 register accesses run while beats stream and complete in the cycle of an accepted beat, in stall cycles and in gap cycles | `make test` |
-| Register accesses during traffic | placed by the accepted-beat count | ten cases (`soak_mixed`, `freeze_tap_read_write`, `pending_tap_write_and_reset`, `register_switch_cma_dd_*`, `modulation_switch`, `gap_stall_same_*`) run their accesses while beats stream, bit-exact against the model, and every cover point of an access completing in an accept, stall or gap cycle, at a window's last beat and at a report beat is hit | `make test` |
-| Standard-cell area, 48 lanes | under 0.5 mm2 | 0.437 mm2 (FIR 0.246, correlator 0.112, tracker and error 0.050, tap bank 0.024, output 0.003, ingress 0.002, registers 0.0003), 3.15 million cells | `make eq-synth` |
-| Clock, 48 lanes, slow corner | 360 MHz | missed by 10.0 ps with the placement estimate of synthesis (in the correlator), and with ideal clocks and no buffer repair by 183.4 ps in the FIR's product stage, 88.0 ps in the correlator, 44.1 ps in a CORDIC stage of the tracker and 39.3 ps in the centroid unit's products (known issue) | `make eq-synth` |
-| Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 957,691 cells from synthesis and 1,074,028 after layout, 0.1431 mm2 at 53.5 percent utilization on a die of 521 µm square. All 1,241,534 nets routed with 0 DRC violations. WC setup +191.3 ps and hold +40.7 ps, BC setup +1048.0 ps and hold +19.8 ps. The run took 2.2 min of synthesis and 25.2 min of layout on 4 threads, with a peak of 12.2 GB in detailed routing | `make eq-pnr` |
-| Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 20 minutes on 8 threads with the relaxed rule, under which an x of the RTL may take any value in the netlist. With the strict rule of the engine's check the run ended without an answer after 48 minutes (exit 2), which fails (known issue) | `make eq-equiv EQUIV_GOLDEN_X=dont_care` (`EQ_EQUIV_NETLIST=build/eq/pnr/out/cpr_eq_top_layout.v EQ_EQUIV_STAGES=build/eq/pnr/out/stages`) |
-| Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`centre_spike_back_to_back`, `reset_mid_traffic`, `reset_under_backpressure`, `gap_stall_same_a`, `register_map`, `cma_acquire_qpsk`) pass on the RTL and on the routed netlist of the layout above (1,074,028 cells), every flip-flop starting at X. A monitor bound to the top checks that `in_ready_o`, `out_valid_o`, PREADY, PSLVERR at the end of an access, PRDATA at the end of a read and every lane of a valid output beat are known once reset is released. 16 of 16 checks passed, the netlist runs in 106 s with two at a time | `make eq-gls` (`EQ_GLS_NETLIST=build/eq/pnr/out/cpr_eq_top_layout.v`) |
-| Line and branch coverage of `rtl/eq`, cover points | 90 percent each, every cover point | 98.9 percent of lines (1,469 of 1,486) and 95.6 percent of branches (413 of 432) of `rtl/eq`, no exclusions, 53 of 53 cover points | `make coverage` |
+| Register accesses during traffic | placed by the accepted-beat count | ten cases (`soak_mixed`, `freeze_tap_read_write`, `pending_tap_write_and_reset`, `register_switch_cma_dd_*`, `modulation_switch`, `gap_stall_same_*`, `reset_fall_mid_transfer`) run their accesses while beats stream, bit-exact against the model, and every cover point of an access completing in an accept, stall or gap cycle, at a window's last beat and at a report beat is hit | `make test` |
+| Standard-cell area, 48 lanes | under 0.5 mm2 | 0.451 mm2 (FIR 0.246, correlator 0.112, tracker and error 0.050, tap bank 0.038, output 0.003, ingress 0.002, registers 0.0003), 3.24 million cells | `make eq-synth` |
+| Clock, 48 lanes, slow corner | 360 MHz | met by +8.0 ps with the placement estimate of synthesis (in the correlator), missed with ideal clocks and no buffer repair by 168.8 ps in the FIR's product stage, 17.5 ps in a θ CORDIC stage of the tracker and 11.2 ps in the correlator (known issue) | `make eq-synth` |
+| Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 1,053,264 cells from synthesis and 1,174,781 after layout, 0.1573 mm2 at 53.4 percent utilization on a die of 547 µm square. All 1,355,888 nets routed with 0 DRC violations. WC setup +156.1 ps and hold +44.4 ps, BC setup +1020.6 ps and hold +19.8 ps. The assertion of `rst_ni` reaches the 36 outputs it gates with setup and hold slack of +1035.5 and +303.4 ps at WC and +1328.2 and +205.4 ps at BC, and no output is changed by a flip-flop's clear without such a timed path. The run took 1.3 min of synthesis and 11.9 min of layout on 7 threads, with a peak of 13.0 GB in detailed routing | `make eq-pnr` |
+| Equivalence of the routed 12-lane netlist | proved | not proved on the current RTL (known issue). With the strict rule of the engine's check, the run on 8 threads ended without an answer when its three hours ran out (exit 2), which fails | `make eq-equiv EQ_EQUIV_THREADS=8` (`EQ_EQUIV_NETLIST=build/eq/pnr/out/cpr_eq_top_layout.v EQ_EQUIV_STAGES=build/eq/pnr/out/stages`) |
+| Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | eight cases (`centre_spike_back_to_back`, `reset_mid_traffic`, `reset_under_backpressure`, `gap_stall_same_a`, `register_map`, `cma_acquire_qpsk`, `reset_fall_mid_transfer`, `cma_unity_gain`) pass on the RTL and on the routed netlist of the layout above (1,174,781 cells), every flip-flop starting at X. A monitor bound to the top checks that `in_ready_o`, `out_valid_o`, PREADY, PSLVERR at the end of an access, PRDATA at the end of a read and every lane of a valid output beat are known once reset is released. 20 of 20 checks passed, the netlist was built and run in 131 s with two runs at a time | `make eq-gls` (`EQ_GLS_NETLIST=build/eq/pnr/out/cpr_eq_top_layout.v`) |
+| Line and branch coverage of `rtl/eq`, cover points | 90 percent each, every cover point | 98.4 percent of lines (1,571 of 1,597) and 95.0 percent of branches (437 of 460) of `rtl/eq`, no exclusions, 56 of 56 cover points | `make coverage` |
 | Formal proofs | stream order with nothing lost or duplicated, one update a window | unbounded: stream order on a skeleton with the real ingress, stall rule and output unit, the port rules of the 12-lane top, and on the tap bank no overlapping pending spans, changes only at report beats, writes and tap resets, at most one adaptation change and at most one row move a window; bounded to 20 cycles on the 12-lane top, which covers reset, the latency, both buffer entries and seven cycles of gaps and stalls: every lane in place, each beat delivered once and in order, latency 7 | `make formal` |
-| Mutants | every deliberate test bug caught, at most two waived | 40 rows across the seven units and the centroid unit, 39 caught, 1 waived as equivalent (`eq_taps.4.3`, reason in the table) | `make mutants` |
+| Mutants | every deliberate test bug caught, at most two waived | 45 rows across the seven units and the centroid unit, five of them in the step's normalization, 44 caught, 1 waived as equivalent (`eq_taps.4.3`, reason in the table) | `make mutants` |
 
 Per unit, `make eq-synth` gives the following area and worst slack with ideal clocks and no buffer repair. The
-run took 6.7 minutes on 4 threads and 10.0 GB.
+run took 3.6 minutes on 4 threads and 10.2 GB, on a machine shared with other runs.
 
 | Unit | Area (mm2) | Worst slack, ideal clocks |
 | --- | --- | --- |
-| FIR | 0.246 | -183.4 ps (645 endpoints, the product stage, from the tap copies) |
-| correlator | 0.112 | -88.0 ps (4 endpoints, the degeneracy limit's products) |
-| tracker and error | 0.050 | -44.1 ps (1 endpoint, the third stage of a θ CORDIC) |
-| tap bank | 0.024 | -39.3 ps (2 endpoints, the centroid unit's products) |
+| FIR | 0.246 | -168.8 ps (643 endpoints, the product stage, from the tap copies) |
+| correlator | 0.112 | -11.2 ps (1 endpoint, the degeneracy limit's products) |
+| tracker and error | 0.050 | -17.5 ps (1 endpoint, a stage of a θ CORDIC) |
+| tap bank | 0.038 | +54.4 ps (the Y row's turn product) |
 | output | 0.003 | met |
 | ingress | 0.002 | met |
 | registers and monitors | 0.0003 | met |
@@ -269,14 +283,17 @@ run took 6.7 minutes on 4 threads and 10.0 GB.
 The equalizer's 12-lane build (`cpr_eq_top_layout`) goes through the same flow as the engine's. `make eq-pnr`
 synthesizes it as a whole, with no module kept apart, and places and routes it with the stock OpenROAD flow
 for ASAP7 at the slow (WC) and fast (BC) corners. The constraints are those of `make eq-synth`
-(`syn/eq/cpr_eq.sdc`), which give every port a minimum and a maximum delay and time the reset only after its
-synchronizer. The flow's settings are in `syn/eq/layout/config.mk`. The core is sized for 50 percent
-utilization before repair, with a placement density of 0.60. That is a little below the engine's settings,
-because the FIR's carry-save trees need more pins per area. The layout's figures are written by the engine's
-hook (`syn/layout/final_checks.tcl`) and judged by the engine's check.
+(`syn/eq/cpr_eq.sdc`), which give every port a minimum and a maximum delay and false-path only the release of
+`rst_ni`, so that its assertion is timed to the outputs it gates. The flow's settings are in
+`syn/eq/layout/config.mk`. The core is sized for 50 percent utilization before repair, with a placement
+density of 0.60. That is a little below the engine's settings, because the FIR's carry-save trees need more
+pins per area. The layout's figures are written by the engine's hook (`syn/layout/final_checks.tcl`) and
+judged by the engine's check.
 
 `make eq-pnr` fails unless every net is routed, the router leaves no DRC violation, and setup and hold are met
-at both corners at 360 MHz. Its summary (`build/eq/pnr/out/summary.txt`) gives the cells after synthesis and
+at both corners at 360 MHz. As in the engine's layout, it also fails when the assertion of `rst_ni` misses
+setup or hold at an output it gates, or when a flip-flop's clear can change an output that has no timed path
+from `rst_ni`. Its summary (`build/eq/pnr/out/summary.txt`) gives the cells after synthesis and
 after layout, the area and utilization, the worst setup and hold slack per corner, the run time and the peak
 memory of the flow. When a slack is negative, it also names the worst endpoints and the units that hold
 them. The routed netlist, its constraints, parasitics and reports and the stages of the synthesis are left in
@@ -291,10 +308,12 @@ make eq-equiv EQ_EQUIV_NETLIST=build/eq/pnr/out/cpr_eq_top_layout.v EQ_EQUIV_STA
 
 Only a proof passes, and a run that ends without an answer fails. The check uses 4 threads
 (`EQ_EQUIV_THREADS`) and stops itself after three hours (`EQ_EQUIV_WALL_S`). As in the engine's check, an x
-of the RTL must stay an x in the netlist, unless `EQUIV_GOLDEN_X=dont_care` relaxes that rule (known issue).
+of the RTL must stay an x in the netlist, unless `EQUIV_GOLDEN_X=dont_care` relaxes that rule so that such an
+x may take any value in the netlist.
 
-`make eq-gls` writes six of the model's cases at 12 lanes (`centre_spike_back_to_back`, `reset_mid_traffic`,
-`reset_under_backpressure`, `gap_stall_same_a`, `register_map` and `cma_acquire_qpsk`) and runs them on the
+`make eq-gls` writes eight of the model's cases at 12 lanes (`centre_spike_back_to_back`, `reset_mid_traffic`,
+`reset_under_backpressure`, `gap_stall_same_a`, `register_map`, `cma_acquire_qpsk`, `reset_fall_mid_transfer`
+and `cma_unity_gain`) and runs them on the
 RTL and then on a netlist, by default the one the router starts from (`EQ_GLS_NETLIST` names the routed one).
 Every flip-flop of the netlist starts at X, because the cell models have no initial values. A monitor in
 `dv/eq/gls/` is bound to the top in both runs. From the first release of reset on, it fails a case when
@@ -305,32 +324,50 @@ this checks function and reset behaviour, not timing.
 
 ### Known issues of the equalizer
 
-- `make eq-synth` misses 360 MHz in both of its views. The placement estimate of synthesis misses by 10.0 ps
-  in the correlator (a subset tag to the gradient sums). With ideal clocks and no buffer repair the FIR's
-  product stage misses by 183.4 ps, the correlator's degeneracy limit by 88.0 ps, a stage of the tracker's θ
-  CORDIC by 44.1 ps and the centroid unit's products by 39.3 ps. These figures move by up to about 100 ps
-  between runs of logically similar RTL (the correlator met by +5.2 ps and the CORDIC by +61 ps in other
-  runs). Two attempts were made on the FIR in this release. A tap copy for every lane and a sample copy for
-  every lane and output polarization took the FIR from -371 ps to -102 ps in its first whole-design run, and
-  landed. Radix-4 recoding of the samples in the copy stage, with the partial products formed by hand, then
-  met the FIR's product stage by +185 ps in a whole-design run, but the bounded proof of the 12-lane top no
-  longer finished within its time limit, because the recoded products do not fold with the proof's constant
-  taps, and the FIR's placement-estimate figure fell from +45.3 to +5.8 ps, so it did not land. The best
-  figure of the landed FIR is therefore -102 ps. The CORDIC is the engine's leaf module, reused unchanged.
-  The routed 12-lane build meets the clock at both corners (`make eq-pnr`).
+- `make eq-synth` meets 360 MHz with the placement estimate of synthesis by only +8.0 ps, in the correlator
+  (the error to the gradient's pair terms), and misses it with ideal clocks and no buffer repair: by 168.8 ps
+  at 643 endpoints of the FIR's product stage, by 17.5 ps at one endpoint of a θ CORDIC stage of the tracker
+  and by 11.2 ps at one endpoint of the correlator's degeneracy limit. The tap bank meets it by +54.4 ps since
+  its step takes one more forming stage. These figures move by up to about 100 ps between runs of logically
+  similar RTL (in the previous run the FIR's stage was at -131.6 ps, the CORDIC stage at +49.4 ps and the
+  correlator's limit at -29.4 ps, and in the one before the correlator's limit was at -88.0 ps). No attempt
+  has been made on the CORDIC stage or the correlator's limit. Two attempts were made on the FIR in an
+  earlier release. A tap copy for every lane and a sample copy for every lane and output polarization took
+  the FIR from -371 ps to -102 ps in its first whole-design run, and landed. Radix-4 recoding of the samples
+  in the copy stage, with the partial products formed by hand, then met the FIR's product stage by +185 ps in
+  a whole-design run, but the bounded proof of the 12-lane top no longer finished within its time limit,
+  because the recoded products do not fold with the proof's constant taps, and the FIR's placement-estimate
+  figure fell from +45.3 to +5.8 ps, so it did not land. The best figure of the landed FIR is therefore
+  -102 ps. The routed 12-lane build meets the clock at both corners (`make eq-pnr`).
 - Before placement the reset tree is not yet buffered, so the floorplan repair of `make eq-pnr` sees false
   recovery violations on the clears and upsizes gates, as in the engine's layout. The routed result meets
   recovery and removal at both corners. The smallest margin of the layout is the BC hold slack (+19.8 ps).
-- The strict equivalence check of the routed 12-lane netlist ended without an answer after 48 minutes
-  (exit 2), which fails. The tap bank's rounded shifts read the bit below the shift with an index that
-  can pass the end of the word for shift values that no setting reaches, and synthesis turns such a read
-  into an x of the reference. Wrapping the index within the shift's width did not keep it inside the word.
-  With the relaxed rule, under which such an x may take any value in the netlist, the same netlist was
-  proved equal to its RTL in 20 minutes. An index held within the word would let the check use the strict
-  rule. As in the engine's check, the glitch rule is off, so glitches on the clock and reset nets are not
-  checked. Gate-level simulation uses cell models without delays.
+- The routed 12-lane netlist of the current RTL is not proved equal to its RTL. The strict check
+  (`make eq-equiv`) on 8 threads ended without an answer when its three hours ran out (exit 2), with a peak of
+  12.4 GB. The guide that synthesis writes from its stages had used up its share of the run after 2.3 hours,
+  and the check then started again without it. The tap bank's turn no longer reads a bit past the end of its
+  word, so synthesis reports no such read in the reference. The netlist of release 1.1, before the normalized
+  and the retimed step, was proved with the relaxed rule in 20 minutes. The eight gate-level cases pass on
+  this netlist, which checks its function from X on those cases but is no proof. As in the engine's check, the
+  glitch rule is off, so glitches on the clock and reset nets are not checked. Gate-level simulation uses cell
+  models without delays.
 - `soak_mixed` makes no row move. Its random tap writes do not leave a row far enough off centre, so moves
   meeting the rest of the traffic are covered only by the four `centring_*` cases and the model's tests.
+- The acquisition target is met at its limit in the bit-true model of the full build at 32 and 33.5 LSB per
+  axis: 99 of 100 channels, where one (seed 65) settles after 4,096 beats at 32 LSB
+  (`test_cma_acquisition_range`) and after 4,011 at 33.5 LSB (`test_cma_acquisition`, both `make test`). In
+  the 12-lane build the bit-true model acquires 98 of 100 at 48 LSB per axis, 99 at 32 and 45 LSB, and the
+  float64 model 99 to 100 (`eq_model/test_acquisition_layout`, listed in `dv/eq/known_issues.txt`). The
+  targets are specified for the full build.
+- No target covers 16QAM acquisition across the input range. A model probe outside the project's tests, with
+  a final SNR of 18 dB as its criterion, found 77 and 73 of 100 random 16QAM channels at 32 and 48 LSB rms
+  per axis settled within 3,840 beats, against 86 and 79 with the step factor of 1.75. Most of the others
+  settle later, and five or six end with one polarization below 5 dB. `cma_acquire_16qam` converges in the
+  RTL.
+- The CMA gain grows with `R2` 2^(16 - `TRACK.CMA_SHIFT`) and with an imbalance of the X and Y input powers,
+  which "Butterfly equalizer interface" (section "Fields") and "Butterfly equalizer design" (section
+  "Update") state. No case or model test runs a larger `R2`, a smaller
+  `CMA_SHIFT` or an unequal input power, so those limits come from the design's analysis alone.
 
 ## Dispersion compensator
 
@@ -340,9 +377,10 @@ which is the same for both polarizations. It is usable alone: its own top (`cpr_
 and `cpr_cd_top_layout`, 24 samples), configuration struct, file list (`rtl/cd/cpr_cd.f`), APB4 registers
 (`sw/include/cpr_cd_regs.h`), tests and documents, and it shares only the generic leaf modules of `rtl/`
 (reset synchronizer, output buffer and sine table) with the other blocks. Each cycle it takes 96 X and 96 Y
-samples and hands 96 X and 96 Y samples on a fixed 17 cycles later. The design is described in
-`doc/cd/design.rst`, the ports and registers in `doc/cd/interface.rst`, the tests in `doc/cd/test_plan.rst`
-and the review findings in `doc/cd/design_review.rst`.
+samples and hands 96 X and 96 Y samples on a fixed 17 cycles later. The design is described in [Dispersion
+compensator design](doc/cd/design.rst), the ports and registers in [Dispersion compensator
+interface](doc/cd/interface.rst), the tests in [Dispersion compensator test plan](doc/cd/test_plan.rst) and
+the review findings in [Dispersion compensator design review](doc/cd/design_review.rst).
 
 ```
               +---------+   +--------+   +----------+   +---------+   +--------+
@@ -377,7 +415,8 @@ and the review findings in `doc/cd/design_review.rst`.
 
 ### Measured results
 
-Every figure below was measured on the RTL of release 1.2 by the make target named in its row.
+Every figure below was measured on the current RTL by the make target named in its row. The RTL changed
+after release 1.2 only in its top, which gates the handshake and APB outputs with `rst_ni`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -391,28 +430,28 @@ Every figure below was measured on the RTL of release 1.2 by the make target nam
 | Mixed use, 30,000 beats | bit-exact against the model, no hang (cycle watchdog) | `soak_mixed` passes with random backpressure and gaps, 211 APPLY, 80 GENERATE, direct bank writes and reads, 177 refused accesses and six resets, its accesses completing in accept, stall and gap cycles | `make cd-test` |
 | Standard-cell area, full build | under 0.3 mm2 | 0.182 mm2 (spectral multiply 0.065, inverse transforms 0.029 each, forward transforms 0.023 each, output 0.005, registers 0.004, ingress 0.002, coefficients 0.002), 1.26 million cells and 139,410 flip-flops | `make cd-synth` |
 | Twiddle products | counted per transform | 204 non-trivial products in each of the four transforms, 52 of them multiples of exp(jπ/4), counted in the word-level design | `make cd-synth` |
-| Clock, full build, slow corner | 360 MHz | met in both views: +62.0 ps with the placement estimate of synthesis and +42.9 ps with ideal clocks and no buffer repair (the multiply's product stage) | `make cd-synth` |
-| Layout, N = 32, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 222,317 cells from synthesis and 254,653 after layout, 0.0348 mm2 at 54.2 percent utilization on a die of 257.6 µm square. All 308,463 nets routed with 0 DRC violations. WC setup +347.7 ps and hold +68.5 ps, BC setup +1092.0 ps and hold +29.1 ps. The run took 0.7 min of synthesis and 5.0 min of layout on 4 threads, with a peak of 3.4 GB in detailed routing | `make cd-pnr` |
-| Equivalence of the routed layout netlist | proved | proved equal to its RTL (the checker's exit 0) with the strict x rule in 3.5 minutes on 4 threads | `make cd-equiv` (`CD_EQUIV_NETLIST=build/cd/pnr/out/cpr_cd_top_layout.v CD_EQUIV_STAGES=build/cd/pnr/out/stages`) |
-| Gate-level simulation, N = 32 | the model's cases pass on the netlist, control outputs known after reset from X | six cases (`reset_state_pure_delay`, `reset_mid_traffic`, `reset_under_backpressure`, `register_map`, `apply_with_beat`, `gap_stall_same_a`) pass on the RTL and on the routed netlist of the layout above (254,653 cells), every flip-flop starting at X. A monitor bound to the top checks that `in_ready_o`, `out_valid_o`, PREADY, PSLVERR at the end of an access, PRDATA at the end of a read and every sample of a valid output beat are known once reset is released. 16 of 16 checks passed in 16 s | `make cd-gls` (`CD_GLS_NETLIST=build/cd/pnr/out/cpr_cd_top_layout.v`) |
-| Line and branch coverage of `rtl/cd`, cover points | 90 percent each, every cover point | 91.1 percent of lines (484 of 531) and 92.3 percent of branches (179 of 194), no exclusions, 47 of 47 cover points. Most missed lines are the bodies of constant functions (the transforms' index maps and schedule, the multiply's digit tables), which run only at elaboration | `make coverage` |
+| Clock, full build, slow corner | 360 MHz | met by +146.0 ps with the placement estimate of synthesis, missed by 8.2 ps at one endpoint of the multiply's product stage with ideal clocks and no buffer repair (known issue) | `make cd-synth` |
+| Layout, N = 32, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 219,948 cells from synthesis and 255,342 after layout, 0.0350 mm2 at 54.5 percent utilization on a die of 257.6 µm square. All 309,171 nets routed with 0 DRC violations. WC setup +179.3 ps and hold +68.7 ps, BC setup +992.2 ps and hold +22.5 ps. The assertion of `rst_ni` reaches the 36 outputs it gates with setup and hold slack of +784.4 and +213.3 ps at WC and +1235.2 and +157.8 ps at BC, and no output is changed by a flip-flop's clear without such a timed path. The run took 1.0 min of synthesis and 19.1 min of layout on 2 threads, with a peak of 3.3 GB in detailed routing, on a machine shared with other runs | `make cd-pnr` |
+| Equivalence of the routed layout netlist | proved | proved equal to its RTL (the checker's exit 0) with the strict x rule in 8.1 minutes on 3 threads, on a machine shared with other runs | `make cd-equiv` (`CD_EQUIV_NETLIST=build/cd/pnr/out/cpr_cd_top_layout.v CD_EQUIV_STAGES=build/cd/pnr/out/stages`) |
+| Gate-level simulation, N = 32 | the model's cases pass on the netlist, control outputs known after reset from X | seven cases (`reset_state_pure_delay`, `reset_mid_traffic`, `reset_under_backpressure`, `register_map`, `apply_with_beat`, `gap_stall_same_a`, `reset_transfers_across_fall`) pass on the RTL and on the routed netlist of the layout above (255,342 cells), every flip-flop starting at X. A monitor bound to the top checks that `in_ready_o`, `out_valid_o`, PREADY, PSLVERR at the end of an access, PRDATA at the end of a read and every sample of a valid output beat are known once reset is released. 18 of 18 checks passed, the netlist runs in 17 s | `make cd-gls` (`CD_GLS_NETLIST=build/cd/pnr/out/cpr_cd_top_layout.v`) |
+| Line and branch coverage of `rtl/cd`, cover points | 90 percent each, every cover point | 91.2 percent of lines (485 of 532) and 92.3 percent of branches (181 of 196), no exclusions, 50 of 50 cover points. Most missed lines are the bodies of constant functions (the transforms' index maps and schedule, the multiply's digit tables), which run only at elaboration | `make coverage` |
 | Formal proofs | stream order with nothing lost or duplicated, the bank load at the tagged slot | unbounded: stream order, latency and the buffer's stall rule on a skeleton with the real ingress, stall register and output unit and a delay line for the transforms; the reset release, stall and delivery rules at the ports of the layout top; APPLY, PENDING, BUSY, the refusals, the shadow bank held while PENDING and the load at the sixth advancing cycle on the layout top, with APB accesses chosen by the solver (bank contents followed for bins 0, 21 and 31). Bounded to 21 cycles on the layout top, which covers reset, the latency of 13, both buffer entries and three cycles more: beats of constant value pass the real transforms in order and in place | `make formal` |
 | Mutants | every deliberate test bug caught, at most two waived | 30 rows across the six units, 18 of them in control logic, 29 caught by the unit testbenches, 1 waived as equivalent (`cd_fft.1.4`, reason in the table) | `make mutants` |
 
-Per unit, `make cd-synth` gives the following area and worst slack. The run took 95 s on 4 threads and
-2.5 GB.
+Per unit, `make cd-synth` gives the following area and worst slack. The run took 225 s on 2 threads and
+2.2 GB, on a machine shared with other runs.
 
 | Unit | Area (mm2) | Placement estimate | Ideal clocks, no buffer repair |
 | --- | --- | --- | --- |
-| spectral multiply | 0.065 | not among the paths listed | +42.9 ps (the product stage, from the active bank) |
-| inverse transforms, each | 0.029 | -28.4 ps on the output register to the module's port (see known issues) | +79.7 ps (the first twiddle stage) |
-| forward transforms, each | 0.023 | -15.6 ps on the output register to the module's port (see known issues) | +136.6 ps |
-| output | 0.005 | not among the paths listed | +515.6 ps |
-| registers and monitors | 0.004 | +630.0 ps | +343.8 ps |
-| ingress | 0.002 | not among the paths listed | +805.2 ps |
-| coefficients | 0.002 | not among the paths listed | +59.2 ps (the generator's weight product) |
+| spectral multiply | 0.065 | not among the paths listed | -8.2 ps (1 endpoint, the product stage, from the active bank) |
+| inverse transforms, each | 0.029 | -33.6 ps from the multiply's output register to the module's port, -28.4 ps on the output register to the module's port (see known issues) | +75.1 ps (the first twiddle stage) |
+| forward transforms, each | 0.023 | -17.5 ps on the output register to the module's port (see known issues) | +136.2 ps |
+| output | 0.005 | not among the paths listed | +698.6 ps |
+| registers and monitors | 0.004 | +520.0 ps | +315.2 ps |
+| ingress | 0.002 | not among the paths listed | +661.3 ps |
+| coefficients | 0.002 | +898.0 ps | +279.9 ps |
 
-The whole build meets the placement estimate by +62.0 ps. The estimate report lists only the latest paths of
+The whole build meets the placement estimate by +146.0 ps. The estimate report lists only the latest paths of
 each kind, so a unit without a listed path has no figure in that view.
 
 Two attempts closed the clock in this release. The multiply first missed by 350 ps with ideal clocks, because
@@ -428,11 +467,12 @@ across runs that changed only the transforms, so its figure depends on the rest 
 The compensator's layout build (`cpr_cd_top_layout`, 24 samples a beat, N = 32 and P = 8) goes through the same
 flow as the other blocks. `make cd-pnr` synthesizes it as a whole, with no module kept apart, and places and
 routes it with the stock OpenROAD flow for ASAP7 at the slow (WC) and fast (BC) corners. The constraints are
-those of `make cd-synth` (`syn/cd/cpr_cd.sdc`), which give every port a minimum and a maximum delay and time
-the reset only after its synchronizer. The flow's settings are in `syn/cd/layout/config.mk`, with the core
-sized for 50 percent utilization before repair and a placement density of 0.60. `make cd-pnr` fails unless
-every net is routed, the router leaves no DRC violation, and setup and hold are met at both corners at
-360 MHz. Its summary and the routed netlist, constraints, parasitics, reports and synthesis stages are left in
+those of `make cd-synth` (`syn/cd/cpr_cd.sdc`), which give every port a minimum and a maximum delay and
+false-path only the release of `rst_ni`, so that its assertion is timed to the outputs it gates. The flow's
+settings are in `syn/cd/layout/config.mk`, with the core sized for 50 percent utilization before repair and a
+placement density of 0.60. `make cd-pnr` fails unless every net is routed, the router leaves no DRC violation,
+and setup and hold are met at both corners at 360 MHz, and on the same checks of the assertion of `rst_ni` as
+the other blocks' layouts. Its summary and the routed netlist, constraints, parasitics, reports and synthesis stages are left in
 `build/cd/pnr/out`.
 
 `make cd-equiv` checks a layout netlist against its RTL, by default the netlist the router starts from. The
@@ -442,7 +482,7 @@ routed one is checked with
 make cd-equiv CD_EQUIV_NETLIST=build/cd/pnr/out/cpr_cd_top_layout.v CD_EQUIV_STAGES=build/cd/pnr/out/stages
 ```
 
-Only a proof passes, and a run that ends without an answer fails. `make cd-gls` writes six of the model's
+Only a proof passes, and a run that ends without an answer fails. `make cd-gls` writes seven of the model's
 cases for the layout build and runs them on the RTL and then on a netlist (`CD_GLS_NETLIST` names the routed
 one), every flip-flop of the netlist starting at X, with the monitor of `dv/cd/gls/` bound to the top.
 
@@ -456,18 +496,18 @@ one), every flip-flop of the netlist starting at X, with the monitor of `dv/cd/g
   checks fail (listed in `dv/cd/known_issues.txt`). Tapers of 3 to 11 bins leave 1.3 to 1.5 percent, and a
   response cut to 33 taps raises the error against the ideal compensation from -36 to -27 dB. The penalty
   cases, which count the leak, stay within 0.03 dB of the ideal compensation.
-- In the placement estimate of `make cd-synth`, the module sections of the transforms list -28.4 ps
-  (inverse) and -15.6 ps (forward) on paths from an output register straight to the module's port, judged
-  against the port budget that synthesis gives a module built apart. At the top the same registers feed the
-  output unit's rounding stage and the multiply's first register directly, and the whole build meets the
-  estimate by +62.0 ps.
-- The multiply's ideal-clock margin (+42.9 ps) is small and has moved by up to 73 ps between runs that did
-  not change the multiply.
+- In the placement estimate of `make cd-synth`, the module sections of the transforms list -33.6 ps and
+  -28.4 ps (inverse) and -17.5 ps (forward) on paths between a register and the module's port, judged
+  against the port budget that synthesis gives a module built apart. At the top these registers feed the
+  output unit's rounding stage and the transforms' first registers directly, and the whole build meets the
+  estimate by +146.0 ps.
+- With ideal clocks and no buffer repair, the multiply's product stage misses 360 MHz by 8.2 ps at one
+  endpoint. The multiply did not change since the run that met by +42.9 ps, its best figure, and its margin
+  in this view has moved by up to 73 ps between runs that did not change it. The two attempts that closed
+  the clock in release 1.2 are described above, and the routed layout build meets the clock at both corners.
 - As in the other blocks' checks, the equivalence check runs with the glitch rule off, so glitches on the
   clock and reset nets are not checked, and gate-level simulation uses cell models without delays.
-- No top-level case holds an APB access through a reset, because the stimulus format has no line for it, so
-  the interface's rule that such an access completes in the first cycle after reset is not checked at the
-  top. The testbench counts a saturated output part as a part at -128 or 127, and a
+- The testbench counts a saturated output part as a part at -128 or 127, and a
   refusal that only BUSY or PENDING explains by elimination. The 2^32 wrap of `BEAT_COUNT` is not reached by
   any test, and `SAT_COUNT`'s saturation is reached only in the register unit's testbench, which starts the
   counter near its end.
@@ -475,18 +515,20 @@ one), every flip-flop of the netlist starting at X, with the monitor of `dv/cd/g
 ## Known issues of the engine
 
 - With ideal clocks and no buffer repair, the 48-lane netlist of `make synth` misses 360 MHz in the filter
-  (-270 ps), the unwrap CORDIC (-53 ps) and modulation removal (-43 ps). The best filter figure, after two
-  attempts on the broadcast path, was -236 ps on an earlier version. A bare multiply-add of the filter misses
-  by 100 to 150 ps in this view, so moving selects out of its way cannot close it. The restructured CORDIC
-  stages met with +182 ps when the unit was synthesized alone. Modulation removal was met in an earlier run,
-  and a one-hot form of its switch-lane select was tried and cost more than it saved. The placement estimate
-  of synthesis meets the clock by only +7.0 ps in this run, and the routed 12-lane build meets it at both
-  corners. A further attempt pipelined the feed-forward stages that miss (the filter's multiply-adds off the
-  beat loop and its lag term over two stages, latency 40, and modulation removal's selects a stage ahead),
-  bit-exact against every engine test. Synthesis then met its placement estimate by +45.0 ps, but spent the
-  freed time on smaller adders, so the ideal-clock view fell to -387 ps, the routed 12-lane WC setup slack
-  fell from +290.0 to +185.2 ps and the area grew by 6 percent. The released RTL is therefore kept, and its
-  -270 ps stays the best figure of this view.
+  (-255.7 ps), the unwrap CORDIC (-73.6 ps) and modulation removal (-77.1 ps). The best filter figure, after
+  two attempts on the broadcast path, was -236 ps on an earlier version. A bare multiply-add of the filter
+  misses by 100 to 150 ps in this view, so moving selects out of its way cannot close it. The restructured
+  CORDIC stages met with +182 ps when the unit was synthesized alone. Modulation removal was met in an earlier
+  run, and a one-hot form of its switch-lane select was tried and cost more than it saved. The placement
+  estimate of synthesis misses the clock by 12.0 ps on the current RTL, on three bits of a filter state row
+  fed by the beat loop's start select. The same filter met it by +7.0 ps before the top gained its reset
+  gates, which do not touch the filter, and the routed 12-lane build meets the clock at both corners. A
+  further attempt pipelined the feed-forward stages that miss (the filter's multiply-adds off the beat loop
+  and its lag term over two stages, latency 40, and modulation removal's selects a stage ahead), bit-exact
+  against every engine test. Synthesis then met its placement estimate by +45.0 ps, but spent the freed time
+  on smaller adders, so the ideal-clock view fell to -387 ps, the routed 12-lane WC setup slack fell from
+  +290.0 to +185.2 ps and the area grew by 6 percent. The released RTL is therefore kept, and the -236 ps of
+  an earlier version stays the best figure of this view.
 - In `target_offsets_mid_p64/target`, 2 of the 84 single-polarization offsets of the RTL cases (2.4 percent,
   limit 2) move the good polarization for one pilot interval. The rule does this in about 1.9 percent of quarter-turn
   offsets at Q = 9 dB (model, 40,000 events), so the limit is met with little margin and a group of 84 offsets
@@ -498,9 +540,8 @@ one), every flip-flop of the netlist starting at X, with the monitor of `dv/cd/g
   The unbounded proof did not converge, and beyond 54 cycles the result rests on the unbounded proof of the
   4-lane skeleton and the argument that every unit stage advances under the same enable.
 - Before placement the reset tree is not yet buffered, so the floorplan repair of the layout flow sees a false
-  recovery violation of about 16 ns and resizes 59,637 gates (+0.1 percent of area). The routed result meets
-  recovery. The smallest margin of the layout is the BC hold slack (+20.1 ps) on the register-to-register
-  shifts of the filter scans and the symbol delay lines.
+  recovery violation of about 16 ns and resizes 58,193 gates (+0.1 percent of area). The routed result meets
+  recovery. The smallest margin of the layout is the BC hold slack (+19.8 ps).
 - The equivalence check runs with the glitch rule of the checker off, because with it on the checker gives no
   answer at the reset synchronizer. The function of the netlist is proved, but glitches on the clock and reset nets
   are not checked. If `make equiv` reaches its own time limit, only the checker's parent process is stopped.
@@ -514,6 +555,7 @@ one), every flip-flop of the netlist starting at X, with the monitor of `dv/cd/g
   Verilator runs of `make coverage` use seed 1, for which the output starts at 1. With seeds 4, 5, 8, 9, 10
   and 41, `noise_free_qpsk` fails at the first clock edge in this way.
 - Two kinds of access are not checked at the top level. The testbench runs register accesses only in idle
-  cycles before a beat, so no access completes in the cycle of an accepted beat (for example a CANCEL or
-  CLEAR against the beat it races). The model cannot predict the answer to a CANCEL or shadow write in the
+  cycles before a beat, so apart from the access held through a reset in `reset_held_transfers`, which
+  completes with the first beat after the reset, no access completes in the cycle of an accepted beat (for
+  example a CANCEL or CLEAR against the beat it races). The model cannot predict the answer to a CANCEL or shadow write in the
   cycles where an APPLY may be finishing, so the soak cases leave those cycles out.
