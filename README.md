@@ -259,7 +259,7 @@ target named in its row.
 | Standard-cell area, 48 lanes | under 0.5 mm2 | 0.451 mm2 (FIR 0.246, correlator 0.112, tracker and error 0.050, tap bank 0.038, output 0.003, ingress 0.002, registers 0.0003), 3.24 million cells | `make eq-synth` |
 | Clock, 48 lanes, slow corner | 360 MHz | met by +8.0 ps with the placement estimate of synthesis (in the correlator), missed with ideal clocks and no buffer repair by 168.8 ps in the FIR's product stage, 17.5 ps in a θ CORDIC stage of the tracker and 11.2 ps in the correlator (known issue) | `make eq-synth` |
 | Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 1,053,264 cells from synthesis and 1,174,781 after layout, 0.1573 mm2 at 53.4 percent utilization on a die of 547 µm square. All 1,355,888 nets routed with 0 DRC violations. WC setup +156.1 ps and hold +44.4 ps, BC setup +1020.6 ps and hold +19.8 ps. The assertion of `rst_ni` reaches the 36 outputs it gates with setup and hold slack of +1035.5 and +303.4 ps at WC and +1328.2 and +205.4 ps at BC, and no output is changed by a flip-flop's clear without such a timed path. The run took 1.3 min of synthesis and 11.9 min of layout on 7 threads, with a peak of 13.0 GB in detailed routing | `make eq-pnr` |
-| Equivalence of the routed 12-lane netlist | proved | not proved on the current RTL (known issue). With the strict rule of the engine's check, the run on 8 threads ended without an answer when its three hours ran out (exit 2), which fails | `make eq-equiv EQ_EQUIV_THREADS=8` (`EQ_EQUIV_NETLIST=build/eq/pnr/out/cpr_eq_top_layout.v EQ_EQUIV_STAGES=build/eq/pnr/out/stages`) |
+| Equivalence of the routed 12-lane netlist | proved | not proved on the current RTL (known issue). With the strict rule of the engine's check, and again with the relaxed rule, under which an x of the RTL may take any value in the netlist, the run on 8 threads ended without an answer when its three hours ran out (exit 2), which fails | `make eq-equiv EQ_EQUIV_THREADS=8` (`EQ_EQUIV_NETLIST=build/eq/pnr/out/cpr_eq_top_layout.v EQ_EQUIV_STAGES=build/eq/pnr/out/stages`) |
 | Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | eight cases (`centre_spike_back_to_back`, `reset_mid_traffic`, `reset_under_backpressure`, `gap_stall_same_a`, `register_map`, `cma_acquire_qpsk`, `reset_fall_mid_transfer`, `cma_unity_gain`) pass on the RTL and on the routed netlist of the layout above (1,174,781 cells), every flip-flop starting at X. A monitor bound to the top checks that `in_ready_o`, `out_valid_o`, PREADY, PSLVERR at the end of an access, PRDATA at the end of a read and every lane of a valid output beat are known once reset is released. 20 of 20 checks passed, the netlist was built and run in 131 s with two runs at a time | `make eq-gls` (`EQ_GLS_NETLIST=build/eq/pnr/out/cpr_eq_top_layout.v`) |
 | Line and branch coverage of `rtl/eq`, cover points | 90 percent each, every cover point | 98.4 percent of lines (1,571 of 1,597) and 95.0 percent of branches (437 of 460) of `rtl/eq`, no exclusions, 56 of 56 cover points | `make coverage` |
 | Formal proofs | stream order with nothing lost or duplicated, one update a window | unbounded: stream order on a skeleton with the real ingress, stall rule and output unit, the port rules of the 12-lane top, and on the tap bank no overlapping pending spans, changes only at report beats, writes and tap resets, at most one adaptation change and at most one row move a window; bounded to 20 cycles on the 12-lane top, which covers reset, the latency, both buffer entries and seven cycles of gaps and stalls: every lane in place, each beat delivered once and in order, latency 7 | `make formal` |
@@ -345,12 +345,13 @@ this checks function and reset behaviour, not timing.
 - The routed 12-lane netlist of the current RTL is not proved equal to its RTL. The strict check
   (`make eq-equiv`) on 8 threads ended without an answer when its three hours ran out (exit 2), with a peak of
   12.4 GB. The guide that synthesis writes from its stages had used up its share of the run after 2.3 hours,
-  and the check then started again without it. The tap bank's turn no longer reads a bit past the end of its
-  word, so synthesis reports no such read in the reference. The netlist of release 1.1, before the normalized
-  and the retimed step, was proved with the relaxed rule in 20 minutes. The eight gate-level cases pass on
-  this netlist, which checks its function from X on those cases but is no proof. As in the engine's check, the
-  glitch rule is off, so glitches on the clock and reset nets are not checked. Gate-level simulation uses cell
-  models without delays.
+  and the check then started again without it. A second run with the relaxed rule (`EQUIV_GOLDEN_X=dont_care`)
+  also ended without an answer after three hours. The tap bank's turn no longer reads a bit past the end of
+  its word, so synthesis reports no such read in the reference. The netlist of release 1.1, before the
+  normalized and the retimed step, was proved with the relaxed rule in 20 minutes. The eight gate-level cases
+  pass on this netlist, which checks its function from X on those cases but is no proof. As in the engine's
+  check, the glitch rule is off, so glitches on the clock and reset nets are not checked. Gate-level
+  simulation uses cell models without delays.
 - `soak_mixed` makes no row move. Its random tap writes do not leave a row far enough off centre, so moves
   meeting the rest of the traffic are covered only by the four `centring_*` cases and the model's tests.
 - The acquisition target is met at its limit in the bit-true model of the full build at 32 and 33.5 LSB per
