@@ -475,7 +475,9 @@ CMA acquisition                  SNR within 1 dB of its final value within    ``
                                  end state in any                             ``test_cma_acquisition_range`` at
                                                                               32 and 48 LSB per axis
 Tracking                         a polarization rotation of 50 krad/s at      ``pol_rotation_50krad`` (RTL) and
-                                 16 GBd costs at most 0.5 dB, CMA and DD      ``test_rotation_penalty`` (model)
+                                 16 GBd costs at most 0.5 dB, CMA and DD.     ``test_rotation_penalty`` (model)
+                                 The rate is the angular speed of the Stokes
+                                 vector on the Poincaré sphere
 DD benefit                       in 16QAM at equal step, DD's steady-state    ``register_switch_cma_dd_16qam``
                                  SNR above CMA's                              (RTL), ``test_dd_above_cma_16qam``
 DD range                         DD works at frequency offsets up to ±Rs/8    ``test_dd_frequency_offset`` (model)
