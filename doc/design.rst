@@ -195,6 +195,15 @@ saturates, the copy takes the rounded saturated value instead, and for a smaller
 its own top bits. In a gap the copy is refreshed from the held state. The switching beat then starts from the
 copy instead of f, and a restarted beat from 0 whatever the copy holds.
 
+Only lane N - 1, which feeds the loop, and lanes 0 to D_MAX - 1, which a beat lends to its predecessor as
+look-ahead, are formed in the loop's cycle. At the edge that ends that cycle, the other lanes register the
+start state s that the loop selected for the beat (0 for a restart, the rescaled copy for a switch and f
+otherwise), and they spread their multiply-add over the next two stages: the rounded product mulr(s, b[k + 1])
+in the first, and the addend P[k] and the saturation in the second. The rounded product fits 27 bits, and the
+sum is formed in 28 bits before it saturates. These lanes reach their F row two stages after the loop, one
+stage before the look-ahead window reads it, so the filter keeps its latency and its values are those of
+step 4. In the 12-lane build D_MAX is N - 1, so every lane is formed in the loop's cycle.
+
 The weight b[1] of the first scan level is registered one cycle before its beat reaches the filter, from an
 estimator switch flag that modulation removal takes one stage ahead of its output. The coefficient table
 cannot change while an APPLY is pending, so this is the weight the beat would have selected on arrival, and

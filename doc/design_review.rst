@@ -285,6 +285,63 @@ reset, and one still waiting is held by the low PREADY; synthesis cannot remove 
 is a primary input; the formal harnesses and the port assertions of the testbenches stay true; and the budget
 of 555 ps in, a few gates and 555 ps out leaves about 1.4 ns at the slow corner.
 
+Late-lane retiming review
+-------------------------
+
+With the placement estimate of synthesis, the path from the late lanes' start register through their
+multiply-add and saturation into their F row missed the clock by 12.3 ps. The lanes now spread the
+multiply-add over two stages, with the filter's latency and values unchanged. The changed design was reviewed
+before its RTL by a reviewer who had only the requirements, the interface and the design document. The
+arithmetic was worked in exact integer scripts (300,840 operand sets, many near both saturation limits), and
+the loop, the late lanes and the window in a cycle model with random gaps and stalls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The first text wrote the late product as mulr(f, b[k + 1]) and said only that the register is loaded
+       at the loop's edge. Read literally, it holds the state f and not the start state that the loop selected.
+       On a restart after f = 5,000,000 (β = 255/256, U = 500 in every lane), lane 16 must be 527,328, and f
+       gives 5,205,472. A switch that raises the U shift by 8 must give 545,602 from the rescaled copy.
+     - medium
+     - The text names the start state s that the loop selected for the beat (0, the copy or f), registered at
+       the edge that ends the loop's cycle.
+     - ``restart_mid_traffic``, ``restart_on_shift_switch`` and ``beta_max_shift_rescale`` (48 lanes), and the
+       filter's unit testbench.
+   * - 2
+     - The second stage's sum spans -73,400,241 to 73,397,174 and needs 28 bits. Formed in 27 bits, f =
+       2^26 - 1, b = 2^20 - 1 and P = 2^22 give -62,914,625 instead of 67,108,863 (527 of the 300,840 sets).
+     - low
+     - The text gives the widths: the rounded product fits 27 bits, and the sum is formed in 28 bits before
+       it saturates.
+     - The filter's unit testbench, whose vectors saturate F with full-scale input and a pole near one.
+   * - 3
+     - The text did not say at which stage the window reads F, so "one stage before the window reads it"
+       could not be checked from the text alone.
+     - low
+     - The filter's stage plan check fails the elaboration unless the late lanes land at least one stage
+       before the window.
+     - Elaboration of both builds (``make lint``, ``make elab``).
+   * - 4
+     - In the 12-lane build D_MAX is N - 1 = 11, so it has no late lanes, and ``make pnr``, the equivalence
+       check of the routed netlist and the 12-lane cases never see the split.
+     - low
+     - The text says so. The split is timed by ``make synth`` and checked in the 48-lane cases.
+     - ``make synth``, the 48-lane top-level cases and the filter's unit testbench.
+
+The reviewer found sound: sat(mulr(s, b) + P, 27) with the product rounded in the first stage is step 4
+exactly, and three two-stage forms matched it on every operand set; the rounded product stays within 27 bits
+and needs no saturation of its own; a successor lends only F'[0] to F'[15], which are formed in the loop's
+cycle; stalls and gaps between the two stages change nothing, because every stage advances together; a
+restart or a switch on the beat or its neighbours reads only lane N - 1 and the copy, which the change does
+not touch; and the latency stays at 16 cycles in the filter and 38 in the engine.
+
 Review after the RTL
 --------------------
 

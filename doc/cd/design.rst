@@ -209,6 +209,12 @@ We form the partial products by hand because, with the multiplies written as pro
 its multiples from the bank in the second stage. Each of those nets drove 20 to 50 loads, and the stage missed
 the clock with ideal clocks and no buffer repair.
 
+The active bank is held twice, one copy for each polarization. Both copies load at the same edge and reset to
+the pure delay, and the X copy also serves the read-back. Each bank bit then drives the partial products of
+one polarization only, half the loads it would drive otherwise. Each copy is declared ``keep`` on its own,
+because synthesis otherwise joins registers that hold equal values from reset on, and an assertion checks in
+every cycle out of reset that the copies are equal.
+
 Output
 ~~~~~~
 
@@ -239,5 +245,6 @@ Area
 
 The full build comes to 0.182 mm2 of standard cells in ``make cd-synth``, against the limit of 0.3 mm2. The
 four transforms take 0.103 mm2 and the 256 general complex multiplies of the spectral multiply 0.065 mm2. The
-pipeline holds about 140,000 flip-flops, most of them in the transform stages, and the two banks add 6,144.
+pipeline holds about 140,000 flip-flops, most of them in the transform stages, and the shadow bank and the
+two copies of the active bank add 9,216.
 The report gives the area per unit and the twiddle count.

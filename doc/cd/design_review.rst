@@ -212,3 +212,69 @@ reset and do not change at the fall; an access completed at the edge before the 
 reset, and one still waiting is held by the low PREADY; synthesis cannot remove the gates, because ``rst_ni``
 is a primary input; the formal harnesses and the port assertions of the testbenches stay true; and the budget
 of 555 ps in, a few gates and 555 ps out leaves about 1.4 ns at the slow corner.
+
+Bank copy review
+----------------
+
+With ideal clocks and no buffer repair, one product bit of the multiply missed the clock by 8.2 ps, on a path
+from an active-bank flip-flop that drove about 100 loads. The mend holds the active bank once per
+polarization. It was reviewed twice before its RTL by reviewers who had only the requirements, the interface
+and the design document. The first review covered a negated copy for the Y products, the second the plain
+copies that replaced it. The arithmetic was checked in exact integer scripts, exhaustively for 16-bit and
+14-bit spectrum parts against every bank value from -1024 to 1024.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Bit 0 of -H always equals bit 0 of H, loads at the same edge and resets to the same value, so
+       synthesis may join the negated copy's bit 0 with the bank's, and bit 0 starts most of the late paths.
+     - medium
+     - Each copy is declared ``keep``. With that, the negation serves no purpose, and the second copy holds
+       the bank as written.
+     - The register count of ``make cd-synth``, which holds both copies (3,072 flip-flops more than one bank).
+   * - 2
+     - The text gave no reset value for the copy. Reset to anything but the pure delay, the Y output is wrong
+       after a reset, while the read-back shows the pure delay.
+     - medium
+     - Both copies reset to the pure delay.
+     - ``reset_mid_traffic``, ``reset_state_pure_delay`` and the assertion that the copies are equal.
+   * - 3
+     - No check sees the Y copy directly, because the read-back shows the X copy. Under the reset bank its
+       two lowest bits are 0 in every part, and in a model of the multiply 47 percent of single stuck-at
+       faults of the copy left the Y output unchanged for 64 beats of one random or generated bank.
+     - medium
+     - An assertion checks in every cycle out of reset that the two copies are equal. The weakness of the
+       output comparisons is listed among the known issues.
+     - ``a_bank_copies_equal`` in every simulation of the multiply, and the bit-exact cases with generated
+       banks (``target_*``, ``apply_with_beat``), which compare Y.
+   * - 4
+     - "Equal in every cycle" fails a correct design before its reset: X does not equal X in a 4-state run,
+       and in a 2-state run from random values the copies differ until the reset.
+     - low
+     - The text and the assertion say "out of reset".
+     - The testbenches, which start from random values and from X.
+   * - 5
+     - Under another register policy, or with the attribute on the always block or on rows of one array,
+       equal bits of the copies may still be joined, and the equivalence check passes either way.
+     - low
+     - Each copy has its own declaration with the attribute.
+     - The register count of ``make cd-synth``.
+   * - 6
+     - The area section kept the two-bank flip-flop count and the areas of the single bank.
+     - low
+     - The section gives 9,216 bank flip-flops and the area of ``make cd-synth`` on the new RTL.
+     - ``make cd-synth``.
+
+The reviewers found sound: the products with -H and digits of the opposite sign equal those with H for every
+16-bit and 14-bit spectrum part and every bank value within ±1024 (134,283,264 and 33,570,816 pairs); no
+value outside ±1024 can reach the active bank; both copies follow every load, also an APPLY with the input
+idle, a load delayed by stalls and a reset in the middle of an APPLY, because they share one load enable; the
+shadow bank cannot change during a load; the read-back is unchanged; the equivalence checker pairs the kept
+copies by name and needs no setting of its own; and the latency stays as it was.
