@@ -342,7 +342,7 @@ module cpr_wiener #(
       end
       for (int component = 0; component < Components; component++) begin
         for (int lane = EarlyLanes; lane < Lanes - 1; lane++) begin
-          state_row_q[LoopStage+1][component][lane] <= state_late[component][lane];
+          state_row_q[LoopStage+2][component][lane] <= state_late[component][lane];
         end
       end
       head_q[LoopStage] <= head;
@@ -555,7 +555,7 @@ module cpr_wiener #(
   // Assertions
 `ifndef SYNTHESIS
   if (LagStage != Stages - 1 || WindowStage - 1 - WindowDepth != ScanStages ||
-      DMax > Lanes - 1) begin : g_plan_error
+      LoopStage + 2 > WindowStage || DMax > Lanes - 1) begin : g_plan_error
     $error("cpr_wiener stage plan does not fit this configuration");
   end
 

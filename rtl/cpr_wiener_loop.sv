@@ -35,6 +35,7 @@ module cpr_wiener_loop #(
   typedef logic signed [ScanWidth-1:0] scan_t;
   typedef logic signed [StateWidth-1:0] state_t;
   typedef logic signed [StateWidth:0] loop_sum_t;
+  typedef logic signed [StateWidth+CoefWidth:0] product_t;
   typedef logic signed [CopyWidth-1:0] copy_t;
   typedef logic [ShiftWidth-1:0] shift_t;
 
@@ -50,6 +51,13 @@ module cpr_wiener_loop #(
       return {value[StateWidth], {(StateWidth - 1) {!value[StateWidth]}}};
     end
     return state_t'(value);
+  endfunction
+
+  // Rounded product as cpr_mac forms it. A coefficient below 1 keeps it within the state's width.
+  function automatic state_t round_product(state_t value, coef_t coef);
+    product_t product;
+    product = value * $signed({1'b0, coef});
+    return state_t'((product + (product_t'(1) <<< (CoefWidth - 1))) >>> CoefWidth);
   endfunction
 
   scan_row_t prefix;
@@ -157,7 +165,8 @@ module cpr_wiener_loop #(
     end
 
     // Lanes from EarlyLanes up to the last but one are needed neither by the loop nor as a successor's
-    // look-ahead, so they are computed a stage later from registered inputs, off the start select.
+    // look-ahead, so they are formed over the two stages after the loop from registered inputs, off the start
+    // select.
     if (EarlyLanes < Lanes - 1) begin : g_late_start
       state_t start_q;
 
@@ -186,27 +195,22 @@ module cpr_wiener_loop #(
         assign state_next[component][lane] = saturate_state(sum);
         assign state_late[component][lane] = '0;
       end else begin : g_late
-        coef_t beta_q;
-        scan_t prefix_q;
+        coef_t  beta_q;
+        scan_t  prefix_q;
+        scan_t  prefix_late_q;
+        state_t product_q;
 
+        // Product in the first stage, addend and saturation in the second
         always_ff @(posedge clk_i) begin
           if (advance_i) begin
-            beta_q   <= loop_beta_q[lane];
-            prefix_q <= prefix[component][lane];
+            beta_q        <= loop_beta_q[lane];
+            prefix_q      <= prefix[component][lane];
+            prefix_late_q <= prefix_q;
+            product_q     <= round_product(g_late_start.start_q, beta_q);
           end
         end
 
-        cpr_mac #(
-            .ValueWidth (StateWidth),
-            .AddendWidth(ScanWidth),
-            .SumWidth   (StateWidth + 1)
-        ) u_mac (
-            .value_i (g_late_start.start_q),
-            .coef_i  (beta_q),
-            .addend_i(prefix_q),
-            .sum_o   (sum)
-        );
-
+        assign sum = loop_sum_t'(prefix_late_q) + loop_sum_t'(product_q);
         assign state_next[component][lane] = '0;
         assign state_late[component][lane] = saturate_state(sum);
       end
