@@ -31,12 +31,14 @@ prep -top cpr_cd_top_order_fv
 # The prover takes no cover points, and the p_data_ checks read the samples
 control: delete t:$check n:p_data_* n:c_* %u %i
 flatten
-# With reads only the active bank keeps its reset value, which we drive into the multiply so that its
-# products fold to constant multiplies
-data: select -set bank w:u_top.u_top.u_mult.active_q %ci1 w:u_top.u_top.u_mult.active_q %d
+# With reads only both copies of the active bank keep their reset value, which we drive into the multiply so
+# that its products fold to constant multiplies
+data: select -set bank w:u_top.u_top.u_mult.active_?_q %ci1 w:u_top.u_top.u_mult.active_?_q %d
+data: select -assert-count 2 w:u_top.u_top.u_mult.active_?_q
 data: select -assert-min 1 @bank
 data: delete @bank
-data: connect -set u_top.u_top.u_mult.active_q delay_bank
+data: connect -set u_top.u_top.u_mult.active_x_q delay_bank
+data: connect -set u_top.u_top.u_mult.active_y_q delay_bank
 data: opt -fast -noff
 # Cone of the checks, bit by bit
 splitnets

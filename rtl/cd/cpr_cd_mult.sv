@@ -130,7 +130,9 @@ module cpr_cd_mult #(
   recoded_t recoded_q;
   products_t products;
   products_t products_q;
-  bank_t active_q;
+  (* keep *) bank_t active_x_q;
+  (* keep *) bank_t active_y_q;
+  bank_t [Polarizations-1:0] banks;
   logic load;
   logic [Polarizations-1:0][Points-1:0] overflow;
 
@@ -138,15 +140,21 @@ module cpr_cd_mult #(
   assign load   = advance_i && info_i.apply;
   assign load_o = load;
 
+  // The bank is held once per polarization, so that each bank bit drives the partial products of one
+  // polarization only. Both copies are kept, because synthesis would otherwise join the equal registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= DelayBank;
+      active_x_q <= DelayBank;
+      active_y_q <= DelayBank;
     end else if (load) begin
-      active_q <= shadow_i;
+      active_x_q <= shadow_i;
+      active_y_q <= shadow_i;
     end
   end
 
-  assign active_o = active_q;
+  assign banks[0] = active_x_q;
+  assign banks[1] = active_y_q;
+  assign active_o = active_x_q;
 
   // Sideband
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -192,10 +200,10 @@ module cpr_cd_mult #(
         sum_t im_sum;
         shifted_t re_shifted;
         shifted_t im_shifted;
-        re_sum = partial_rows(recoded_q[p][k].re, active_q[k].re, 1'b0) +
-            partial_rows(recoded_q[p][k].im, active_q[k].im, 1'b1) + Offset;
-        im_sum = partial_rows(recoded_q[p][k].re, active_q[k].im, 1'b0) +
-            partial_rows(recoded_q[p][k].im, active_q[k].re, 1'b0) + Offset;
+        re_sum = partial_rows(recoded_q[p][k].re, banks[p][k].re, 1'b0) +
+            partial_rows(recoded_q[p][k].im, banks[p][k].im, 1'b1) + Offset;
+        im_sum = partial_rows(recoded_q[p][k].re, banks[p][k].im, 1'b0) +
+            partial_rows(recoded_q[p][k].im, banks[p][k].re, 1'b0) + Offset;
         re_shifted = shifted_t'(re_sum >>> CoefFrac);
         im_shifted = shifted_t'(im_sum >>> CoefFrac);
         products[p][k].re = product_part_t'(re_shifted);
@@ -274,6 +282,8 @@ module cpr_cd_mult #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !load_o |=> $stable(active_o));
   a_bank_loaded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_o |=> active_o == $past(shadow_i));
+  a_bank_copies_equal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_y_q == active_x_q);
   a_one_bank_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance_i |-> bank_epoch_q == first_epoch_q);
