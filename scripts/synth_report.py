@@ -607,8 +607,9 @@ def main():
                 lines.append(f"    {unit:<18} {slack:8.1f}  {start} -> {end}")
             else:
                 lines.append(f"    {unit:<18}        -  no path of it among those listed")
+    ideal_word = "met" if results["worst_slack"] >= 0 else "MISSED"
     lines.append(f"  worst slack with ideal clocks and fan-out wires, before repair: "
-                 f"{results['worst_slack']:.1f} ps, total negative {results['tns']:.1f} ps")
+                 f"{results['worst_slack']:.1f} ps ({ideal_word}), total negative {results['tns']:.1f} ps")
     lines.append("  worst paths before repair, one per pair of words (slack ps, start -> end):")
     for slack, start, end in distinct_paths(endpoints, PATH_LINES):
         lines.append(f"    {slack:8.1f}  {start} -> {end}")
