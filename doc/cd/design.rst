@@ -243,8 +243,8 @@ the acceptance cycle.
 Area
 ----
 
-The full build comes to 0.182 mm2 of standard cells in ``make cd-synth``, against the limit of 0.3 mm2. The
-four transforms take 0.103 mm2 and the 256 general complex multiplies of the spectral multiply 0.065 mm2. The
+The full build comes to 0.185 mm2 of standard cells in ``make cd-synth``, against the limit of 0.3 mm2. The
+four transforms take 0.103 mm2 and the 256 general complex multiplies of the spectral multiply 0.067 mm2. The
 pipeline holds about 140,000 flip-flops, most of them in the transform stages, and the shadow bank and the
 two copies of the active bank add 9,216.
 The report gives the area per unit and the twiddle count.

@@ -30,10 +30,12 @@ together.
 
 ## Release 1.2
 
-This repository holds release 1.2 and two changes made since. The equalizer's step is normalized by the
+This repository holds release 1.2 and three changes made since. The equalizer's step is normalized by the
 window's input power, with `STEP` resetting to 0x0200_0404, and the top of every block gates its handshake
 and APB outputs with `rst_ni`, so that the assertion of the reset reaches the ports in step with the clock.
-Apart from these, it holds the carrier recovery engine as released in 1.0, the butterfly equalizer as
+The engine's filter forms the multiply-adds of its late lanes over two stages, and the compensator's
+multiply holds its active bank once per polarization, both to meet the clock with the same latency and
+values. Apart from these, it holds the carrier recovery engine as released in 1.0, the butterfly equalizer as
 released in 1.1 and the first release of the dispersion compensator. The engine's `ID` register reads
 0x4350_5210 (revision 1.0 of the engine), the equalizer's 0x4551_5510 (revision 1.0 of the equalizer) and the
 compensator's 0x4344_4310 (revision 1.0 of the compensator). The fields of each are described in the
@@ -123,11 +125,12 @@ The tools behind each step and their versions are listed in [tools/README.rst](t
 
 ## Measured results
 
-The engine's RTL has changed since release 1.0 only in its top, which gates the handshake and APB outputs and
-the output beat's flags with `rst_ni`. Every figure below was measured by the make target named in its row,
-on the current RTL where the row says so and otherwise in the release run of 1.0 or 1.1. The gating adds a
-few gates at the ports and does not change the function of any beat, so the accuracy figures of those runs
-stand, and every case of `make test` reruns in CI.
+The engine's RTL has changed since release 1.0 in its top, which gates the handshake and APB outputs and the
+output beat's flags with `rst_ni`, and in the filter, whose late lanes form their multiply-adds over two
+stages with the same latency and values. Every figure below was measured by the make target named in its
+row, on the current RTL where the row says so and otherwise in the release run of 1.0 or 1.1. Neither change
+alters the function of any beat, so the accuracy figures of those runs stand, and every case of `make test`
+reruns in CI.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -142,36 +145,34 @@ stand, and every case of `make test` reruns in CI.
 | Differential QPSK, zero linewidth | BER about twice the coherent BER | ratio 2.003 (limit 2 ± 0.165 from the error counts), 0.74 dB | `make test` (`target_diff_qpsk_ratio`) |
 | Frequency loop pull-in, ±0.3 to ±0.98 Rs/8 | within about 40/μ beats | 11 of 11 cases, at most 122 beats at μ = 2^-5 (bound 1,280) and 330 at 2^-7 (bound 5,120) | `make test` (`target_freq_acquire_*`) |
 | Filter against the serial direct form, 48 lanes | within one output LSB | at most 0.75 LSB over β up to 255/256, D 0 to 16, noisy, noise-free and constant full-scale input, gaps near and far | `make test` (`model/test_model`, `model/filter_lsb_noise_free`) |
-| Standard-cell area, 48 lanes | under 0.45 mm2 | 0.2464 mm2 (filter 0.120), 1.69 million cells, current RTL | `make synth` |
+| Standard-cell area, 48 lanes | under 0.45 mm2 | 0.2475 mm2 (filter 0.121), 1.69 million cells, current RTL | `make synth` |
 | Filter multiplies | at most 10 per symbol per polarization | 7.08 (680 a beat, 14.17 per lane for both polarizations), current RTL | `make synth` |
-| Clock, 48 lanes, slow corner | 360 MHz | missed by 12.0 ps with the placement estimate of synthesis and by 255.7 ps with ideal clocks and no buffer repair, both in the filter, current RTL (known issue) | `make synth` |
-| Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 404,519 cells from synthesis and 455,165 after layout, 0.0638 mm2 at 58.8 percent utilization, current RTL. All 525,995 nets routed with 0 DRC violations. WC setup +280.6 ps and hold +49.9 ps, BC setup +987.8 ps and hold +19.8 ps. The assertion of `rst_ni` reaches the 63 outputs it gates with setup and hold slack of +868.3 and +311.9 ps at WC and +1269.0 and +204.8 ps at BC, and no output is changed by a flip-flop's clear without such a timed path. It took 1.8 min of synthesis and 32.2 min of layout on 3 threads, with a peak of 6.1 GB in detailed routing, on a machine shared with other runs | `make pnr` |
-| Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 25 minutes on 4 threads with a peak of 9.2 GB, current RTL, on a machine shared with other runs | `make equiv` (`EQUIV_NETLIST=build/pnr/out/cpr_top_layout.v EQUIV_STAGES=build/pnr/out/stages`) |
-| Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | seven cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`, `reset_held_transfers`) pass on the RTL and on the routed netlist of the layout above (455,165 cells), current RTL, every flip-flop starting at X. The testbench checks that every control output, the output beat's flags and lane vectors included, is known once reset is released. 16 of 16 checks passed, the netlist runs in 46 s with two at a time | `make gls` (`GLS_NETLIST=build/pnr/out/cpr_top_layout.v`) |
+| Clock, 48 lanes, slow corner | 360 MHz | met by +30.0 ps with the placement estimate of synthesis, on the late lanes' product stage of the filter. Missed by 185.3 ps with ideal clocks and no buffer repair, in the filter's beat loop (known issue). Current RTL | `make synth` |
+| Layout, 12 lanes, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 404,519 cells from synthesis and 455,165 after layout, 0.0638 mm2 at 58.8 percent utilization, current RTL. All 525,995 nets routed with 0 DRC violations. WC setup +280.6 ps and hold +49.9 ps, BC setup +987.8 ps and hold +19.8 ps. The assertion of `rst_ni` reaches the 63 outputs it gates with setup and hold slack of +868.3 and +311.9 ps at WC and +1269.0 and +204.8 ps at BC, and no output is changed by a flip-flop's clear without such a timed path. It took 1.1 min of synthesis and 16.4 min of layout on 3 threads, with a peak of 6.1 GB in detailed routing, on a machine shared with other runs | `make pnr` |
+| Equivalence of the routed 12-lane netlist | proved | proved equal to its RTL (the checker's exit 0) in 16 minutes on 4 threads, current RTL, on a machine shared with other runs | `make equiv` (`EQUIV_NETLIST=build/pnr/out/cpr_top_layout.v EQUIV_STAGES=build/pnr/out/stages`) |
+| Gate-level simulation, 12 lanes | the model's cases pass on the netlist, control outputs known after reset from X | seven cases (`noise_free_qpsk`, `reset_mid_traffic`, `restart_mid_traffic`, `backpressure_random`, `qam16_basic`, `frame_starts`, `reset_held_transfers`) pass on the RTL and on the routed netlist of the layout above (455,165 cells), current RTL, every flip-flop starting at X. The testbench checks that every control output, the output beat's flags and lane vectors included, is known once reset is released. 16 of 16 checks passed, the netlist runs in 30 s with two at a time | `make gls` (`GLS_NETLIST=build/pnr/out/cpr_top_layout.v`) |
 | Mixed use, 30,000 beats a case | bit-exact against the model, no hang (cycle watchdog) | both soak cases pass, each with random backpressure and gaps, settings, APPLY, CANCEL, RESTART, CLEAR, refused accesses and six resets | `make test` (`soak_random_mix_*`) |
-| Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,568 of 1,610), 96.2 percent of branches (758 of 788), no exclusions, 32 of 32 cover points, current RTL | `make coverage` |
+| Line and branch coverage of `rtl/`, cover points | 90 percent each, every cover point | 97.4 percent of lines (1,574 of 1,616), 96.2 percent of branches (758 of 788), no exclusions, 32 of 32 cover points, current RTL | `make coverage` |
 | Formal proofs | lane order, nothing lost or duplicated, at most one correction per pilot | unbounded: stream order on the 4-lane skeleton, the pilot judgement at 12 and 48 lanes, the ingress slots at 48 lanes and the port rules of the 12-lane top; bounded to 54 cycles on the 12-lane top: each beat delivered exactly once, in order, lanes in place, and within 38 cycles while `out_ready` is high (known issue) | `make formal` |
-| Mutants | every deliberate test bug caught, at most two waived | 40 rows: 39 caught, 1 waived as equivalent (`wiener.1.1`, reason in the table). Six of the rows, added for release 1.1, were drawn in parts of the slip corrector (pilot judgement, confirmation, margin test, quadrant update) and of the filter's beat loop (start select, saturation). All 40 were rerun for release 1.1 | `make mutants` |
+| Mutants | every deliberate test bug caught, at most two waived | 40 rows: 39 caught, 1 waived as equivalent (`wiener.1.1`, reason in the table). Six of the rows, added for release 1.1, were drawn in parts of the slip corrector (pilot judgement, confirmation, margin test, quadrant update) and of the filter's beat loop (start select, saturation). All 40 were rerun for release 1.1, and the seven rows of the filter on the current RTL | `make mutants` |
 
 Per unit, `make synth` gives the following area and worst slack with ideal clocks and no buffer repair, on
-the current RTL. The run took 3.7 minutes on 3 threads with a peak of 6.1 GB, on a machine shared with other
+the current RTL. The run took 2.6 minutes on 4 threads with a peak of 6.1 GB, on a machine shared with other
 runs.
 
 | Unit | Area (mm2) | Worst slack, ideal clocks |
 | --- | --- | --- |
-| filter | 0.120 | -255.7 ps (1,345 endpoints, the beat loop's start copy, the late lanes' multiply-adds and the lag term) |
-| unwrap | 0.030 | -73.6 ps (56 endpoints, CORDIC stages) |
-| modulation removal | 0.023 | -77.1 ps (29 endpoints) |
+| filter | 0.121 | -185.3 ps (413 endpoints, the beat loop's start select into the loop and its copy, the lag term and the late lanes' products) |
+| unwrap | 0.030 | -27.6 ps (6 endpoints, CORDIC stages) |
+| modulation removal | 0.023 | -72.1 ps (35 endpoints) |
 | final derotation | 0.021 | met |
 | symbol delay lines | 0.026 | met |
 | frequency derotator | 0.016 | met |
-| frequency estimator | 0.009 | +101.1 ps |
+| frequency estimator | 0.009 | +127.9 ps |
 | ingress | 0.001 | met |
 | registers and monitors | 0.001 | met |
 
-These slacks move by up to about 100 ps between runs of logically similar RTL. Runs of earlier versions put
-the filter between -236 and -304 ps, modulation removal between -77 and +4 ps and the unwrap between -74 and
--43 ps.
+These slacks move by up to about 100 ps between runs of logically similar RTL.
 
 ## Layout
 
@@ -183,7 +184,9 @@ leaves no DRC violation, and setup and hold are met at both corners at 360 MHz. 
 only the release of `rst_ni`, and the check also fails when its assertion misses setup or hold at an output it
 gates, or when a flip-flop's clear can change an output that has no timed path from `rst_ni`. It leaves the
 routed netlist, its constraints, parasitics and reports in `build/pnr/out`, and the figures in
-`build/pnr/out/summary.txt`. The whole 12-lane build is routed in one run.
+`build/pnr/out/summary.txt`. The whole 12-lane build is routed in one run. In this build every lane of the
+filter is formed in the beat loop's cycle (D_MAX is N - 1), so the late lanes' two stages are timed only in
+the 48-lane build of `make synth`.
 
 ## Butterfly equalizer
 
@@ -417,7 +420,8 @@ the review findings in [Dispersion compensator design review](doc/cd/design_revi
 ### Measured results
 
 Every figure below was measured on the current RTL by the make target named in its row. The RTL changed
-after release 1.2 only in its top, which gates the handshake and APB outputs with `rst_ni`.
+after release 1.2 in its top, which gates the handshake and APB outputs with `rst_ni`, and in the multiply,
+which holds the active bank once per polarization.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -429,39 +433,37 @@ after release 1.2 only in its top, which gates the handshake and APB outputs wit
 | Gaps and stalls | identical output | three gap and stall patterns of one stimulus give identical output (`gap_stall_same_*`), and backpressure fills the buffer at every phase (`backpressure_every_phase*`, design review C3) | `make cd-test` |
 | APPLY with the input idle (design review C4) | PENDING clears after the stated cycles | PENDING read every two cycles falls exactly at the eighth advancing cycle, and the next beat uses the new bank (`apply_input_idle`) | `make cd-test` |
 | Mixed use, 30,000 beats | bit-exact against the model, no hang (cycle watchdog) | `soak_mixed` passes with random backpressure and gaps, 211 APPLY, 80 GENERATE, direct bank writes and reads, 177 refused accesses and six resets, its accesses completing in accept, stall and gap cycles | `make cd-test` |
-| Standard-cell area, full build | under 0.3 mm2 | 0.182 mm2 (spectral multiply 0.065, inverse transforms 0.029 each, forward transforms 0.023 each, output 0.005, registers 0.004, ingress 0.002, coefficients 0.002), 1.26 million cells and 139,410 flip-flops | `make cd-synth` |
+| Standard-cell area, full build | under 0.3 mm2 | 0.185 mm2 (spectral multiply 0.067, inverse transforms 0.029 each, forward transforms 0.023 each, output 0.006, registers 0.004, ingress 0.002, coefficients 0.002), 1.28 million cells and 142,482 flip-flops | `make cd-synth` |
 | Twiddle products | counted per transform | 204 non-trivial products in each of the four transforms, 52 of them multiples of exp(jπ/4), counted in the word-level design | `make cd-synth` |
-| Clock, full build, slow corner | 360 MHz | met by +146.0 ps with the placement estimate of synthesis, missed by 8.2 ps at one endpoint of the multiply's product stage with ideal clocks and no buffer repair (known issue) | `make cd-synth` |
-| Layout, N = 32, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 219,948 cells from synthesis and 255,342 after layout, 0.0350 mm2 at 54.5 percent utilization on a die of 257.6 µm square. All 309,171 nets routed with 0 DRC violations. WC setup +179.3 ps and hold +68.7 ps, BC setup +992.2 ps and hold +22.5 ps. The assertion of `rst_ni` reaches the 36 outputs it gates with setup and hold slack of +784.4 and +213.3 ps at WC and +1235.2 and +157.8 ps at BC, and no output is changed by a flip-flop's clear without such a timed path. The run took 1.0 min of synthesis and 19.1 min of layout on 2 threads, with a peak of 3.3 GB in detailed routing, on a machine shared with other runs | `make cd-pnr` |
-| Equivalence of the routed layout netlist | proved | proved equal to its RTL (the checker's exit 0) with the strict x rule in 8.1 minutes on 3 threads, on a machine shared with other runs | `make cd-equiv` (`CD_EQUIV_NETLIST=build/cd/pnr/out/cpr_cd_top_layout.v CD_EQUIV_STAGES=build/cd/pnr/out/stages`) |
-| Gate-level simulation, N = 32 | the model's cases pass on the netlist, control outputs known after reset from X | seven cases (`reset_state_pure_delay`, `reset_mid_traffic`, `reset_under_backpressure`, `register_map`, `apply_with_beat`, `gap_stall_same_a`, `reset_transfers_across_fall`) pass on the RTL and on the routed netlist of the layout above (255,342 cells), every flip-flop starting at X. A monitor bound to the top checks that `in_ready_o`, `out_valid_o`, PREADY, PSLVERR at the end of an access, PRDATA at the end of a read and every sample of a valid output beat are known once reset is released. 18 of 18 checks passed, the netlist runs in 17 s | `make cd-gls` (`CD_GLS_NETLIST=build/cd/pnr/out/cpr_cd_top_layout.v`) |
-| Line and branch coverage of `rtl/cd`, cover points | 90 percent each, every cover point | 91.2 percent of lines (485 of 532) and 92.3 percent of branches (181 of 196), no exclusions, 50 of 50 cover points. Most missed lines are the bodies of constant functions (the transforms' index maps and schedule, the multiply's digit tables), which run only at elaboration | `make coverage` |
+| Clock, full build, slow corner | 360 MHz | met in both views: by +125.0 ps with the placement estimate of synthesis, and by +17.3 ps with ideal clocks and no buffer repair, on the multiply's product stage | `make cd-synth` |
+| Layout, N = 32, WC and BC at 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 224,274 cells from synthesis and 255,111 after layout, 0.0352 mm2 at 54.0 percent utilization on a die of 259.6 µm square. All 308,981 nets routed with 0 DRC violations. WC setup +318.9 ps and hold +61.2 ps, BC setup +1060.7 ps and hold +21.3 ps. The assertion of `rst_ni` reaches the 36 outputs it gates with setup and hold slack of +905.9 and +200.8 ps at WC and +1293.8 and +153.0 ps at BC, and no output is changed by a flip-flop's clear without such a timed path. The run took 0.5 min of synthesis and 10.1 min of layout on 3 threads, with a peak of 3.4 GB in detailed routing, on a machine shared with other runs | `make cd-pnr` |
+| Equivalence of the routed layout netlist | proved | proved equal to its RTL (the checker's exit 0) with the strict x rule in 3.6 minutes on 3 threads, on a machine shared with other runs | `make cd-equiv` (`CD_EQUIV_NETLIST=build/cd/pnr/out/cpr_cd_top_layout.v CD_EQUIV_STAGES=build/cd/pnr/out/stages`) |
+| Gate-level simulation, N = 32 | the model's cases pass on the netlist, control outputs known after reset from X | seven cases (`reset_state_pure_delay`, `reset_mid_traffic`, `reset_under_backpressure`, `register_map`, `apply_with_beat`, `gap_stall_same_a`, `reset_transfers_across_fall`) pass on the RTL and on the routed netlist of the layout above (255,111 cells), every flip-flop starting at X. A monitor bound to the top checks that `in_ready_o`, `out_valid_o`, PREADY, PSLVERR at the end of an access, PRDATA at the end of a read and every sample of a valid output beat are known once reset is released. 18 of 18 checks passed, the netlist runs in 15 s | `make cd-gls` (`CD_GLS_NETLIST=build/cd/pnr/out/cpr_cd_top_layout.v`) |
+| Line and branch coverage of `rtl/cd`, cover points | 90 percent each, every cover point | 91.2 percent of lines (487 of 534) and 92.3 percent of branches (181 of 196), no exclusions, 50 of 50 cover points. Most missed lines are the bodies of constant functions (the transforms' index maps and schedule, the multiply's digit tables), which run only at elaboration | `make coverage` |
 | Formal proofs | stream order with nothing lost or duplicated, the bank load at the tagged slot | unbounded: stream order, latency and the buffer's stall rule on a skeleton with the real ingress, stall register and output unit and a delay line for the transforms; the reset release, stall and delivery rules at the ports of the layout top; APPLY, PENDING, BUSY, the refusals, the shadow bank held while PENDING and the load at the sixth advancing cycle on the layout top, with APB accesses chosen by the solver (bank contents followed for bins 0, 21 and 31). Bounded to 21 cycles on the layout top, which covers reset, the latency of 13, both buffer entries and three cycles more: beats of constant value pass the real transforms in order and in place | `make formal` |
 | Mutants | every deliberate test bug caught, at most two waived | 30 rows across the six units, 18 of them in control logic, 29 caught by the unit testbenches, 1 waived as equivalent (`cd_fft.1.4`, reason in the table) | `make mutants` |
 
-Per unit, `make cd-synth` gives the following area and worst slack. The run took 225 s on 2 threads and
-2.2 GB, on a machine shared with other runs.
+Per unit, `make cd-synth` gives the following area and worst slack. The run took 95 s on 3 threads and
+2.4 GB, on a machine shared with other runs.
 
 | Unit | Area (mm2) | Placement estimate | Ideal clocks, no buffer repair |
 | --- | --- | --- | --- |
-| spectral multiply | 0.065 | not among the paths listed | -8.2 ps (1 endpoint, the product stage, from the active bank) |
-| inverse transforms, each | 0.029 | -33.6 ps from the multiply's output register to the module's port, -28.4 ps on the output register to the module's port (see known issues) | +75.1 ps (the first twiddle stage) |
-| forward transforms, each | 0.023 | -17.5 ps on the output register to the module's port (see known issues) | +136.2 ps |
-| output | 0.005 | not among the paths listed | +698.6 ps |
-| registers and monitors | 0.004 | +520.0 ps | +315.2 ps |
-| ingress | 0.002 | not among the paths listed | +661.3 ps |
-| coefficients | 0.002 | +898.0 ps | +279.9 ps |
+| spectral multiply | 0.067 | not among the paths listed | +17.3 ps (the product stage, from a copy of the active bank) |
+| inverse transforms, each | 0.029 | -15.5 ps from the multiply's output register to the module's port, -28.4 ps on the output register to the module's port (see known issues) | +74.4 ps (the first twiddle stage) |
+| forward transforms, each | 0.023 | -17.6 ps on the output register to the module's port (see known issues) | +118.8 ps |
+| output | 0.006 | not among the paths listed | +447.1 ps |
+| registers and monitors | 0.004 | +680.4 ps | +320.2 ps |
+| ingress | 0.002 | not among the paths listed | +774.1 ps |
+| coefficients | 0.002 | +379.2 ps | +259.0 ps |
 
-The whole build meets the placement estimate by +146.0 ps. The estimate report lists only the latest paths of
+The whole build meets the placement estimate by +125.0 ps. The estimate report lists only the latest paths of
 each kind, so a unit without a listed path has no figure in that view.
 
-Two attempts closed the clock in this release. The multiply first missed by 350 ps with ideal clocks, because
-synthesis built multiples of each coefficient that drive 20 to 50 loads. Its first stage now registers the
-radix-4 digits of each spectrum part, and its second stage forms the partial products from the bank by hand,
-at a cost of 0.013 mm2. The inverse transforms then missed by 120.9 ps in their first twiddle stage. Their
-general twiddles now use three constant products, with the sum of the data's parts registered in the
-butterfly stage, at a cost of 0.008 mm2. The multiply's margin moved from +7.3 to -30.4 and then +42.9 ps
-across runs that changed only the transforms, so its figure depends on the rest of the build.
+The multiply's first stage registers the radix-4 digits of each spectrum part, and its second stage forms
+the partial products from the active bank by hand, which synthesis would otherwise build as multiples that
+drive 20 to 50 loads each. The active bank is held once per polarization, so that each bank bit drives the
+partial products of one polarization only. The general twiddles of the inverse transforms use three constant
+products, with the sum of the data's parts registered in the butterfly stage.
 
 ### Layout of the compensator
 
@@ -497,15 +499,19 @@ one), every flip-flop of the netlist starting at X, with the monitor of `dv/cd/g
   checks fail (listed in `dv/cd/known_issues.txt`). Tapers of 3 to 11 bins leave 1.3 to 1.5 percent, and a
   response cut to 33 taps raises the error against the ideal compensation from -36 to -27 dB. The penalty
   cases, which count the leak, stay within 0.03 dB of the ideal compensation.
-- In the placement estimate of `make cd-synth`, the module sections of the transforms list -33.6 ps and
-  -28.4 ps (inverse) and -17.5 ps (forward) on paths between a register and the module's port, judged
+- In the placement estimate of `make cd-synth`, the module sections of the transforms list -15.5 ps and
+  -28.4 ps (inverse) and -17.6 ps (forward) on paths between a register and the module's port, judged
   against the port budget that synthesis gives a module built apart. At the top these registers feed the
   output unit's rounding stage and the transforms' first registers directly, and the whole build meets the
-  estimate by +146.0 ps.
-- With ideal clocks and no buffer repair, the multiply's product stage misses 360 MHz by 8.2 ps at one
-  endpoint. The multiply did not change since the run that met by +42.9 ps, its best figure, and its margin
-  in this view has moved by up to 73 ps between runs that did not change it. The two attempts that closed
-  the clock in release 1.2 are described above, and the routed layout build meets the clock at both corners.
+  estimate by +125.0 ps.
+- With ideal clocks and no buffer repair, the multiply's product stage meets 360 MHz by only 17.3 ps. Its
+  latest paths start at a copy of the active bank, which drives about 50 loads without buffers in this
+  view, and end in a carry chain that synthesis sizes by the placement estimate. This view moves by tens of
+  ps between runs of logically similar RTL.
+- No output comparison sees the Y copy of the active bank directly, because the read-back shows the X copy.
+  A fault in its low bits can leave the Y output unchanged for many beats (in a model of the multiply, 47
+  percent of single stuck-at faults of the copy did for 64 beats of one bank), so the assertion that the two
+  copies are equal is the check that finds it.
 - As in the other blocks' checks, the equivalence check runs with the glitch rule off, so glitches on the
   clock and reset nets are not checked, and gate-level simulation uses cell models without delays.
 - The testbench counts a saturated output part as a part at -128 or 127, and a
@@ -516,20 +522,13 @@ one), every flip-flop of the netlist starting at X, with the monitor of `dv/cd/g
 ## Known issues of the engine
 
 - With ideal clocks and no buffer repair, the 48-lane netlist of `make synth` misses 360 MHz in the filter
-  (-255.7 ps), the unwrap CORDIC (-73.6 ps) and modulation removal (-77.1 ps). The best filter figure, after
-  two attempts on the broadcast path, was -236 ps on an earlier version. A bare multiply-add of the filter
-  misses by 100 to 150 ps in this view, so moving selects out of its way cannot close it. The restructured
-  CORDIC stages met with +182 ps when the unit was synthesized alone. Modulation removal was met in an earlier
-  run, and a one-hot form of its switch-lane select was tried and cost more than it saved. The placement
-  estimate of synthesis misses the clock by 12.0 ps on the current RTL, on three bits of a filter state row
-  fed by the beat loop's start select. The same filter met it by +7.0 ps before the top gained its reset
-  gates, which do not touch the filter, and the routed 12-lane build meets the clock at both corners. A
-  further attempt pipelined the feed-forward stages that miss (the filter's multiply-adds off the beat loop
-  and its lag term over two stages, latency 40, and modulation removal's selects a stage ahead), bit-exact
-  against every engine test. Synthesis then met its placement estimate by +45.0 ps, but spent the freed time
-  on smaller adders, so the ideal-clock view fell to -387 ps, the routed 12-lane WC setup slack fell from
-  +290.0 to +185.2 ps and the area grew by 6 percent. The released RTL is therefore kept, and the -236 ps of
-  an earlier version stays the best figure of this view.
+  (-185.3 ps), modulation removal (-72.1 ps) and the unwrap CORDIC (-27.6 ps). In the filter the latest paths
+  run from the beat loop's start select through the loop's multiply-add into the state, its rescaled copy and
+  the start selects, which must all settle in one cycle. A bare multiply-add of the filter misses by 100 to
+  150 ps in this view, so moving selects out of its way cannot close it. The restructured CORDIC stages met
+  with +182 ps when the unit was synthesized alone, and a one-hot form of modulation removal's switch-lane
+  select cost more than it saved. The placement estimate of synthesis meets the clock by +30.0 ps, and the
+  routed 12-lane build meets it at both corners.
 - In `target_offsets_mid_p64/target`, 2 of the 84 single-polarization offsets of the RTL cases (2.4 percent,
   limit 2) move the good polarization for one pilot interval. The rule does this in about 1.9 percent of quarter-turn
   offsets at Q = 9 dB (model, 40,000 events), so the limit is met with little margin and a group of 84 offsets
