@@ -85,13 +85,13 @@ the unit testbenches. Each check leaves its log under `build/results/`, and each
 time under `build/results/steps/`. A failing test listed in `dv/known_issues.txt`, `dv/eq/known_issues.txt`
 or `dv/cd/known_issues.txt` is reported but does not fail the run.
 
-In a clean clone with an empty HOME, `.ci/run` took 26 minutes (1,520 s in `make ci`) on 8 cores shared with
-an equivalence check, within the 60 minutes that CI allows for the three blocks, and ended with 610 passed and
-10 failed. The failures are the listed known issues, the engine's one, the equalizer's 12-lane acquisition at
-48 LSB per axis and the compensator's eight impulse checks. The proofs' lane was the longest (25 minutes).
-The model tests took 20 minutes, 17 of them the equalizer's, the equalizer's lane 19 minutes (cases 11.9,
-targets 1.2, coverage 4.2 and mutants 1.5 minutes) and the compensator's lane 8 minutes (cases 1.9, targets
-0.3, coverage 5.4 and mutants 0.7 minutes). The peak memory of a step was 3.2 GB.
+In a clean clone with an empty HOME, `.ci/run` took 26 minutes (1,547 s in `make ci`) on 8 cores shared with
+other runs, within the 60 minutes that CI allows for the three blocks, and ended with 610 passed and 10
+failed. The failures are the listed known issues, the engine's one, the equalizer's 12-lane acquisition at 48
+LSB per axis and the compensator's eight impulse checks. The proofs' lane was the longest (26 minutes). The
+model tests took 19 minutes, 17 of them the equalizer's, the equalizer's lane 18 minutes (cases 10.8, targets
+0.9, coverage 4.4 and mutants 1.5 minutes) and the compensator's lane 8 minutes (cases 2.5, targets 0.4,
+coverage 4.5 and mutants 0.6 minutes). The peak memory of a step was 3.2 GB.
 
 | Target | What it runs |
 | --- | --- |
